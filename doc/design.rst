@@ -1,0 +1,155 @@
+Tioga-OBT design
+================
+
+The block is a single pipeline on one clock. Events run through the ingress,
+shadow and coalescer at one per cycle. The coalescer drains each closed batch
+as slot jobs at one per two cycles through the depth kernel, the matcher and
+the queue manager, and the egress sends one delivery beat per cycle. The
+external behaviour is in the Tioga-OBT interface specification. This page
+gives the units, what passes between them and when, and the budgets. Each
+unit has a page of its own for its internals.
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Rate
+     - Holds
+   * - Ingress and map
+     - ``tio_ingress``
+     - 1 event per cycle
+     - forward map, reverse map, fresh bits, remap engine
+   * - Shadow
+     - ``tio_shadow``
+     - 1 event per cycle
+     - bid and ask row banks with batch masks, forwarding
+   * - Coalescer
+     - ``tio_coalescer``
+     - 1 event per cycle in, 1 job per 2 cycles out
+     - dirty list, operand ring, batch descriptors, drain
+   * - Depth kernel
+     - ``tio_kernel``
+     - 1 job per 2 cycles
+     - pre-sum table, 14 multipliers
+   * - Matcher
+     - ``tio_matcher``
+     - 1 job per 2 cycles
+     - interest and threshold hits
+   * - Queue manager
+     - ``tio_queue_mgr``
+     - 1 job per 2 cycles, 1 grant per cycle
+     - subscriptions, per-core state memories, rings, staged records, record
+       store
+   * - Arbiter and egress
+     - ``tio_egress``
+     - 1 beat per cycle
+     - priorities, aging, round robin, credits, output buffer
+   * - Registers
+     - ``tio_csr``
+     - APB4
+     - configuration registers, register decode, reset sweep
+
+Shared types, widths and register addresses are in ``tio_pkg``. Every memory
+sits behind ``tio_ram_1r1w`` or ``tio_ram_1rw``, both with a read latency of
+one cycle. A read of the address written in the same cycle returns undefined
+data, so every unit bypasses that case itself.
+
+Streams between units
+---------------------
+
+None of the internal streams can be stalled. The ingress alone decides when an
+event enters, and every later unit takes what it is given at its rate.
+
+Ingress to shadow and coalescer (``event_t``)
+   One beat per cycle at most. A mapped beat carries the event with its slot,
+   kernel set and fresh bit. A beat with ``mapped`` clear carries no book
+   change. It closes a batch (``last``), carries remap markers, or both.
+   Events for unmapped instruments without ``last`` are dropped in the
+   ingress. Markers apply ahead of the beat they ride on.
+
+Shadow to coalescer (``upd_t``)
+   Every beat comes out exactly two cycles after it went in, with the slot's
+   levels 0 to 8 of both sides and both batch masks as they stand after the
+   event. The coalescer tells the shadow, in the cycle after a beat enters,
+   which sides of the beat's slot the open batch had already touched before
+   it (``o_touched``), so that the shadow starts a side's batch mask from zero
+   on its first touch.
+
+Coalescer to kernel and matcher
+   A job is a one-cycle pulse with the kernel set and levels 0 to 8 of both
+   sides, at least two cycles after the previous one. Its header (slot,
+   instrument, seq, mask) follows exactly ``KERNEL_LATENCY`` cycles later, in
+   the cycle in which the kernel presents the job's five differences. A
+   marker travels on the header's timeline. When a marker and a header share a
+   cycle, the marker applies first.
+
+Matcher to queue manager (``job_t``)
+   One cycle after the header, with one hit bit per core (interest or
+   threshold hit, not yet gated by the subscription). Markers are delayed
+   with the jobs.
+
+Queue manager and egress
+   ``o_staged`` tells which cores have a staged record. The egress grants at
+   most one core per cycle, combinationally from ``o_staged``, credits and
+   room, and the queue manager answers with the record in the next cycle
+   (``record_t``). It never refuses a grant.
+
+Registers to units
+   Map calls, kernel set writes and credit returns are one-cycle pulses.
+   Subscription and reverse-map accesses are requests held until a one-cycle
+   acknowledge. Configuration registers are plain outputs. After reset the
+   register unit runs a 512-cycle sweep (``o_init``, ``o_init_addr``) in which
+   every unit writes zero into row ``o_init_addr`` of each of its 512-row
+   memories.
+
+Latency budget
+--------------
+
+The target is 16 cycles from the closing handshake of a one-event batch
+(cycle 0) to the delivery beat, for an idle core of priority 3 holding credit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Cycles
+     - Output valid in cycle
+   * - Input register and map read
+     - 2
+     - 2 (``o_ev_valid``)
+   * - Shadow read and modify
+     - 2
+     - 4 (``o_upd_valid``)
+   * - Drain bypass of an idle coalescer
+     - 0
+     - 4 (``o_job_valid``)
+   * - Kernel (pre-add, two multiply stages, output add, ask one cycle after
+       bid, difference and saturation)
+     - 6
+     - 10 (``o_d_valid``)
+   * - Threshold compare
+     - 1
+     - 11 (matcher ``o_job_valid``)
+   * - State update, with the staged record loaded directly by the job
+     - 2
+     - 13 (``o_staged``)
+   * - Alignment to the two-cycle state schedule
+     - 1
+     - 14 at the latest
+   * - Grant, record store read and output buffer
+     - 2
+     - 16 (``o_m_tvalid``)
+
+Flow control
+------------
+
+Back-pressure runs one way. A full core queue drops rather than stalls, and
+egress back-pressure only fills the queues. The only stall in the chain is
+``o_s_tready``, which falls while the operand ring or the descriptor queue
+has ``INGRESS_HEADROOM`` free entries or fewer. That headroom covers every
+event accepted and still between the stream port and the coalescer, plus one
+for a split, so an accepted event always finds its entries.
