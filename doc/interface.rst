@@ -501,6 +501,9 @@ Where requests meet
      - Outcome
    * - Map call and events of the open batch
      - The call applies at the batch's closing event, never inside a batch.
+   * - Map call write and an event accepted in the same cycle
+     - The event is before the call. If it opens a batch, the call waits for
+       that batch to close.
    * - ``KCMD`` write and jobs in flight
      - A job uses one set's weights for both sides. Jobs that reach the kernel
        after the write completes use the new weights. For a batch already in
