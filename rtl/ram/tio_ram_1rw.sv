@@ -1,28 +1,160 @@
 // Single-port memory with a read latency of one cycle. A write returns no
-// read data. Arrays over the macro threshold are tiled onto the library's
-// single-port macros, smaller ones are flops.
+// read data. Arrays over 4,096 bits are tiled onto the library's single-port
+// macros by default, smaller ones are flops.
 module tio_ram_1rw #(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 32,
-  parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
+  parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+  parameter bit USE_MACRO = (DEPTH * WIDTH > 4096)
 ) (
   input  logic              i_clk,
   input  logic              i_en,
   input  logic              i_we,
   input  logic [ADDR_W-1:0] i_addr,
-  input  logic [WIDTH-1:0]  i_wdata,
-  output logic [WIDTH-1:0]  o_rdata
+  input  logic [ WIDTH-1:0] i_wdata,
+  output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem_r [DEPTH];
+  // Macro kinds
+  localparam int unsigned NUM_KINDS = 4;
+  localparam int unsigned KIND_512X8 = 0;
+  localparam int unsigned KIND_256X32 = 1;
+  localparam int unsigned KIND_256X64 = 2;
+  localparam int unsigned KIND_32X46 = 3;
 
-  always_ff @(posedge i_clk) begin
-    if (i_en && i_we) begin
-      mem_r[i_addr] <= i_wdata;
+  // Macro shapes and areas in square microns, scaled by 1,000, from the
+  // library's Liberty files. The areas only steer the choice of tiles.
+  localparam int unsigned KIND_ADDR_W[NUM_KINDS] = '{9, 8, 8, 5};
+  localparam int unsigned KIND_DATA_W[NUM_KINDS] = '{8, 32, 64, 46};
+  localparam int unsigned KIND_AREA[NUM_KINDS] = '{171993, 343985, 687971, 61810};
+
+  function automatic int unsigned ceil_div(input int unsigned a, input int unsigned b);
+    return (a + b - 1) / b;
+  endfunction
+
+  // Every tile is one kind, the one with the least total area
+  function automatic int unsigned best_kind();
+    int unsigned best;
+    int unsigned best_area;
+    int unsigned area;
+    best = 0;
+    best_area = '1;
+    for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
+      area = ceil_div(DEPTH, 1 << KIND_ADDR_W[kind]) * ceil_div(WIDTH, KIND_DATA_W[kind]) *
+          KIND_AREA[kind];
+      if (area < best_area) begin
+        best = kind;
+        best_area = area;
+      end
     end
-    if (i_en && !i_we) begin
-      o_rdata <= mem_r[i_addr];
+    return best;
+  endfunction
+
+  localparam int unsigned KIND = best_kind();
+  localparam int unsigned TILE_ADDR_W = KIND_ADDR_W[KIND];
+  localparam int unsigned TILE_DATA_W = KIND_DATA_W[KIND];
+  localparam int unsigned ROWS = ceil_div(DEPTH, 1 << TILE_ADDR_W);
+  localparam int unsigned COLS = ceil_div(WIDTH, TILE_DATA_W);
+  localparam int unsigned EXT_ADDR_W = (ADDR_W > TILE_ADDR_W) ? ADDR_W : TILE_ADDR_W;
+
+  if (!USE_MACRO) begin : g_flops
+
+    logic [WIDTH-1:0] mem_r[DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      if (i_en && i_we) begin
+        mem_r[i_addr] <= i_wdata;
+      end
+      if (i_en && !i_we) begin
+        o_rdata <= mem_r[i_addr];
+      end
     end
+
+  end else begin : g_macros
+
+    logic [EXT_ADDR_W-1:0] addr_ext;
+    logic [COLS*TILE_DATA_W-1:0] wdata;
+    logic [ROWS-1:0] row_hit;
+    logic [ROWS-1:0] row_hit_r;
+    logic [ROWS-1:0][WIDTH-1:0] row_rdata;
+
+    assign addr_ext = EXT_ADDR_W'(i_addr);
+    assign wdata = (COLS * TILE_DATA_W)'(i_wdata);
+
+    for (genvar row = 0; row < ROWS; row++) begin : g_row
+      logic                        ce;
+      logic [     TILE_ADDR_W-1:0] addr;
+      logic [COLS*TILE_DATA_W-1:0] rdata;
+
+      if (EXT_ADDR_W > TILE_ADDR_W) begin : g_decode
+        assign row_hit[row] = addr_ext[EXT_ADDR_W-1:TILE_ADDR_W] == (EXT_ADDR_W - TILE_ADDR_W)'(row);
+      end else begin : g_single
+        assign row_hit[row] = 1'b1;
+      end
+      assign ce = i_en && row_hit[row];
+      assign addr = addr_ext[TILE_ADDR_W-1:0];
+      assign row_rdata[row] = rdata[WIDTH-1:0];
+
+      for (genvar col = 0; col < COLS; col++) begin : g_col
+        if (KIND == KIND_512X8) begin : g_512x8
+          fakeram_512x8 u_macro (
+            .clk    (i_clk),
+            .ce_in  (ce),
+            .we_in  (i_we),
+            .addr_in(addr),
+            .wd_in  (wdata[col*TILE_DATA_W+:TILE_DATA_W]),
+            .rd_out (rdata[col*TILE_DATA_W+:TILE_DATA_W])
+          );
+        end else if (KIND == KIND_256X32) begin : g_256x32
+          fakeram7_256x32 u_macro (
+            .clk    (i_clk),
+            .ce_in  (ce),
+            .we_in  (i_we),
+            .addr_in(addr),
+            .wd_in  (wdata[col*TILE_DATA_W+:TILE_DATA_W]),
+            .rd_out (rdata[col*TILE_DATA_W+:TILE_DATA_W])
+          );
+        end else if (KIND == KIND_256X64) begin : g_256x64
+          fakeram_256x64 u_macro (
+            .clk    (i_clk),
+            .ce_in  (ce),
+            .we_in  (i_we),
+            .addr_in(addr),
+            .wd_in  (wdata[col*TILE_DATA_W+:TILE_DATA_W]),
+            .rd_out (rdata[col*TILE_DATA_W+:TILE_DATA_W])
+          );
+        end else if (KIND == KIND_32X46) begin : g_32x46
+          fakeram_32x46 u_macro (
+            .clk    (i_clk),
+            .ce_in  (ce),
+            .we_in  (i_we),
+            .addr_in(addr),
+            .wd_in  (wdata[col*TILE_DATA_W+:TILE_DATA_W]),
+            .rd_out (rdata[col*TILE_DATA_W+:TILE_DATA_W])
+          );
+        end
+      end
+    end
+
+    // Row select
+    //
+    // The select has no reset because the wrapper has none. Its value only
+    // matters after a read, which loads it.
+    always_ff @(posedge i_clk) begin
+      if (i_en && !i_we) begin
+        row_hit_r <= row_hit;
+      end
+    end
+
+    always_comb begin
+      o_rdata = '0;
+      for (int row = 0; row < ROWS; row++) begin
+        if (row_hit_r[row]) begin
+          o_rdata = o_rdata | row_rdata[row];
+        end
+      end
+    end
+
   end
 
 endmodule
