@@ -1,0 +1,9 @@
+--timescale 1ps/1ps
++incdir+dv/tb
+-f rtl/tio_obt.f
+-f rtl/ram/models.f
+dv/tb/tio_tb_apb_if.sv
+dv/tb/tio_tb_axis_if.sv
+dv/tb/tio_tb_pkg.sv
+dv/tb/tio_tb_tests.sv
+dv/tb/tb.sv
