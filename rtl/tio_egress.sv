@@ -264,10 +264,22 @@ module tio_egress
     end
   end
 
+  // Oldest waiting beat
+  record_t buf_oldest;
+
+  always_comb begin
+    buf_oldest = buf_r[0];
+    for (int i = 1; i < BUF_DEPTH; i++) begin
+      if (buf_rd_r == buf_ptr_t'(i)) begin
+        buf_oldest = buf_r[i];
+      end
+    end
+  end
+
   // Beat payload, not reset
   always_ff @(posedge i_clk) begin
     if (head_load) begin
-      head_r <= buf_pop ? buf_r[buf_rd_r] : i_rec;
+      head_r <= buf_pop ? buf_oldest : i_rec;
     end
     if (buf_push) begin
       buf_r[buf_wr_r] <= i_rec;
