@@ -1,0 +1,67 @@
+# Synthesis of the block with gatesyn, driven by tools.mk
+#
+# Words: output folder. The settings arrive in the environment:
+# SYNTH_TOP, SYNTH_FILELIST, SYNTH_STD_LIBS, SYNTH_MACRO_LIBS, SYNTH_SDC,
+# SYNTH_KEEP, SYNTH_RESET, SYNTH_DONT_USE and SYNTH_THREADS.
+
+proc setting {name} {
+  if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
+    puts stderr "synth.tcl: $name is not set"
+    exit 1
+  }
+  return [string trim $::env($name)]
+}
+
+proc read_file_list {path} {
+  set files {}
+  set channel [open $path r]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "#*" $line] || [string match "//*" $line]} {
+      continue
+    }
+    lappend files $line
+  }
+  close $channel
+  return $files
+}
+
+if {[llength $argv] != 1} {
+  puts stderr "usage: gatesyn tools/synth.tcl OUTPUT_FOLDER"
+  exit 1
+}
+set out [lindex $argv 0]
+file mkdir $out
+
+set top [setting SYNTH_TOP]
+set_thread_count [setting SYNTH_THREADS]
+
+# Standard cells first, because the first library sets the time unit (ps)
+foreach lib [setting SYNTH_STD_LIBS] {
+  read_liberty $lib
+}
+foreach lib [setting SYNTH_MACRO_LIBS] {
+  read_liberty $lib
+}
+foreach pattern [setting SYNTH_DONT_USE] {
+  set_dont_use $pattern
+}
+
+# Keep the units apart so that cells and multipliers can be counted per unit
+set_keep_hierarchy {*}[setting SYNTH_KEEP]
+set_design_rules -same_polarity
+set_reset_inputs [setting SYNTH_RESET]
+
+read_rtl -top $top {*}[read_file_list [setting SYNTH_FILELIST]]
+read_sdc [setting SYNTH_SDC]
+
+# The word-level dump shows every multiply operator by module
+synthesize -dump wopt=$out/words.v
+
+write_netlist $out/$top.v
+report_results > $out/results.rpt
+report_cell_usage > $out/cells.rpt
+report_checks -path_count 10 > $out/timing.rpt
+report_worst_slack > $out/slack.rpt
+report_estimate > $out/estimate.rpt
+report_memories > $out/memories.rpt
