@@ -1,0 +1,30 @@
+# Synthesis settings: ASAP7 slow corner, regular-Vt cells
+
+SYNTH_TOP   := tio_obt
+SYNTH_SDC   := syn/tio_obt_synth.sdc
+SYNTH_RESET := i_rst_n
+
+# Units stay modules of their own, so that cells and multipliers can be
+# counted per unit
+SYNTH_KEEP := tio_ingress tio_shadow tio_coalescer tio_kernel tio_matcher \
+              tio_queue_mgr tio_egress tio_csr tio_mult
+
+FLOW_HOME     ?= /opt/orfs/flow
+ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
+
+SYNTH_STD_LIBS := \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+  $(ASAP7_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# Macros that the RAM wrappers can place, as in rtl/ram/models.f
+SYNTH_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
+                fakeram_512x8 fakeram7_256x32 fakeram_256x64 fakeram_32x46
+SYNTH_MACRO_LIBS := $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
+
+# The platform's own list, which keeps the smallest drive strengths and
+# scan and clock-gate cells out of the netlist
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
