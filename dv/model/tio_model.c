@@ -264,7 +264,7 @@ static void *grow(void *data, size_t *capacity, size_t size)
 static void list_push(index_list_t *list, uint32_t value)
 {
   if (list->count == list->capacity) {
-    list->index = grow(list->index, &list->capacity, sizeof(list->index[0]));
+    list->index = (uint32_t *)grow(list->index, &list->capacity, sizeof(list->index[0]));
   }
   list->index[list->count++] = value;
 }
@@ -608,7 +608,7 @@ static item_t *new_item(unsigned kind, unsigned slot, uint64_t cycle)
   item_t *item;
 
   if (m.item_count == m.item_capacity) {
-    m.items = grow(m.items, &m.item_capacity, sizeof(m.items[0]));
+    m.items = (item_t *)grow(m.items, &m.item_capacity, sizeof(m.items[0]));
   }
   item = &m.items[m.item_count];
   memset(item, 0, sizeof(*item));

@@ -3,21 +3,10 @@
 #include <stdint.h>
 #include <stdio.h>
 
+#include "../tio_model.h"
+
 #define NUM_CORES 8
 #define JOB_WAIT 40
-
-void tio_model_reset(uint64_t cycle);
-void tio_model_event(uint64_t cycle, uint32_t w3, uint32_t w2, uint32_t w1, uint32_t w0,
-                     uint32_t last);
-void tio_model_apb(uint64_t cycle, uint32_t write, uint32_t addr, uint32_t wdata, uint32_t rdata,
-                   uint32_t slverr);
-void tio_model_beat(uint64_t cycle, uint32_t dest, uint32_t w3, uint32_t w2, uint32_t w1,
-                    uint32_t w0, uint32_t last);
-void tio_model_arb(uint64_t cycle, uint32_t staged, uint32_t credit, uint32_t grant, uint32_t room);
-void tio_model_final(uint64_t cycle, uint32_t drained);
-unsigned tio_model_errors(void);
-unsigned tio_model_checks(void);
-unsigned tio_model_beats_owed(void);
 
 enum { UPDATE, INSERT, DELETE, RESYNC };
 enum { BID, ASK };
