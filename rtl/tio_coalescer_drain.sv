@@ -1,0 +1,285 @@
+// Drain of closed batches.
+// Walks the closed part of the operand ring in order and starts one job at most
+// every two cycles. A token for each entry read follows the kernel latency and
+// reads the entry's header, markers and batch seq in time for the kernel
+// result. An idle drain takes a one-slot batch straight from the shadow.
+module tio_coalescer_drain
+  import tio_pkg::*;
+#(
+    parameter int unsigned RING_IDX_W = OPRING_PTR_W,
+    parameter int unsigned DESC_IDX_W = $clog2(DESC_DEPTH),
+    parameter int unsigned OPERAND_W  = 2 + KSET_W + 2 * KERNEL_LEVELS * QTY_W,
+    parameter int unsigned HEADER_W   = $bits(marker_t) + SLOT_W + INSTR_W + MASK_W
+) (
+  input  logic                          i_clk,
+  input  logic                          i_rst_n,
+  input  logic                          i_ready_valid,
+  input  logic         [RING_IDX_W-1:0] i_ready_ptr,
+  input  logic                          i_hint_valid,
+  input  logic         [RING_IDX_W-1:0] i_hint_idx,
+  input  logic                          i_bypass_valid,
+  input  kset_t                         i_bypass_kset,
+  input  side_levels_t                  i_bypass_bid,
+  input  side_levels_t                  i_bypass_ask,
+  output logic                          o_operand_ren,
+  output logic         [RING_IDX_W-1:0] o_operand_raddr,
+  input  logic         [ OPERAND_W-1:0] i_operand_rdata,
+  output logic                          o_header_ren,
+  output logic         [RING_IDX_W-1:0] o_header_raddr,
+  input  logic         [  HEADER_W-1:0] i_header_rdata,
+  output logic                          o_seq_ren,
+  output logic         [DESC_IDX_W-1:0] o_seq_raddr,
+  input  seq_t                          i_seq_rdata,
+  output logic                          o_ring_free,
+  output logic                          o_desc_free,
+  output logic                          o_job_valid,
+  output kset_t                         o_job_kset,
+  output side_levels_t                  o_job_bid,
+  output side_levels_t                  o_job_ask,
+  output logic                          o_hdr_valid,
+  output job_hdr_t                      o_hdr,
+  output logic                          o_mark_valid,
+  output marker_t                       o_mark
+);
+
+  localparam int unsigned TOKEN_STAGES = KERNEL_LATENCY - 1;
+
+  // Read side
+  logic         [  RING_IDX_W-1:0]                 ready_r;
+  logic         [  RING_IDX_W-1:0]                 rd_ptr_r;
+  logic         [  RING_IDX_W-1:0]                 rd_ptr_inc;
+  logic         [  RING_IDX_W-1:0]                 rd_idx_r;
+  logic                                            rd_data_valid_r;
+  logic                                            rd_hinted_r;
+  logic                                            pending;
+  logic                                            idle;
+  logic                                            bypass;
+  logic                                            hint_match;
+  logic                                            issue;
+  logic                                            job_prev_r;
+  logic                                            hint_valid_r;
+  logic         [  RING_IDX_W-1:0]                 hint_idx_r;
+  logic                                            hint_pop;
+  logic                                            hint_push;
+
+  // Operand entry
+  logic                                            op_job;
+  logic                                            op_first;
+  kset_t                                           op_kset;
+  side_levels_t                                    op_bid;
+  side_levels_t                                    op_ask;
+
+  // Token
+  logic                                            tok_valid;
+  logic                                            tok_job;
+  logic                                            tok_first;
+  logic         [  RING_IDX_W-1:0]                 tok_idx;
+  logic         [  DESC_IDX_W-1:0]                 tok_batch;
+  logic         [  DESC_IDX_W-1:0]                 batch_r;
+  logic         [  DESC_IDX_W-1:0]                 batch_inc;
+
+  logic         [TOKEN_STAGES-1:0]                 tok_valid_r;
+  logic         [TOKEN_STAGES-1:0]                 tok_job_r;
+  logic         [TOKEN_STAGES-1:0]                 tok_first_r;
+  logic         [TOKEN_STAGES-1:0][RING_IDX_W-1:0] tok_idx_r;
+  logic         [TOKEN_STAGES-1:0][DESC_IDX_W-1:0] tok_batch_r;
+
+  // Header side
+  logic                                            late_valid;
+  logic                                            late_job;
+  logic                                            late_first;
+  logic                                            have_batch_r;
+  logic                                            out_valid_r;
+  logic                                            out_job_r;
+  marker_t                                         hd_mark;
+  slot_t                                           hd_slot;
+  instr_t                                          hd_instr;
+  mask_t                                           hd_mask;
+
+  assign {op_job, op_first, op_kset, op_bid, op_ask} = i_operand_rdata;
+
+  assign rd_ptr_inc = (rd_ptr_r == RING_IDX_W'(OPRING_DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
+  assign pending = rd_ptr_r != ready_r;
+  assign idle = !pending && !rd_data_valid_r && !job_prev_r;
+  assign bypass = i_bypass_valid && idle;
+
+  // Jobs
+  assign o_job_valid = (rd_data_valid_r && op_job) || bypass;
+  assign o_job_kset = bypass ? i_bypass_kset : op_kset;
+  assign o_job_bid = bypass ? i_bypass_bid : op_bid;
+  assign o_job_ask = bypass ? i_bypass_ask : op_ask;
+
+  // Ring reads
+  //
+  // A read is issued only when no job leaves in this cycle, so that the next
+  // one is two cycles away. A hinted entry is known to hold markers only and
+  // may be read in the job's cycle, which puts its markers in the gap.
+  assign hint_match = hint_valid_r && hint_idx_r == rd_ptr_r;
+  assign issue = pending && (!o_job_valid || hint_match);
+  assign o_operand_ren = issue;
+  assign o_operand_raddr = rd_ptr_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ready_r         <= '0;
+      rd_ptr_r        <= '0;
+      rd_data_valid_r <= 1'b0;
+      job_prev_r      <= 1'b0;
+    end else begin
+      if (i_ready_valid) begin
+        ready_r <= i_ready_ptr;
+      end
+      if (issue || bypass) begin
+        rd_ptr_r <= rd_ptr_inc;
+      end
+      rd_data_valid_r <= issue;
+      job_prev_r      <= o_job_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    rd_idx_r    <= rd_ptr_r;
+    rd_hinted_r <= hint_match;
+  end
+
+  // One hint is kept at a time, and a marker entry that finds it taken is read
+  // the slow way. Hints leave in ring order, so a later one cannot overtake.
+  assign hint_pop  = issue && hint_match;
+  assign hint_push = i_hint_valid && (!hint_valid_r || hint_pop);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hint_valid_r <= 1'b0;
+    end else begin
+      hint_valid_r <= hint_push || (hint_valid_r && !hint_pop);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (hint_push) begin
+      hint_idx_r <= i_hint_idx;
+    end
+  end
+
+  // Token for the header timeline
+  assign batch_inc = (batch_r == DESC_IDX_W'(DESC_DEPTH - 1)) ? '0 : batch_r + 1'b1;
+  assign tok_valid = rd_data_valid_r || bypass;
+  assign tok_job   = bypass || op_job;
+  assign tok_first = bypass || op_first;
+  assign tok_idx   = bypass ? rd_ptr_r : rd_idx_r;
+  assign tok_batch = (tok_job && tok_first) ? batch_inc : batch_r;
+
+  // The batch index starts one before zero, so the first batch after reset
+  // reads seq entry zero.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      batch_r <= DESC_IDX_W'(DESC_DEPTH - 1);
+    end else if (tok_valid) begin
+      batch_r <= tok_batch;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tok_valid_r <= '0;
+    end else begin
+      tok_valid_r <= {tok_valid_r[TOKEN_STAGES-2:0], tok_valid};
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    tok_job_r   <= {tok_job_r[TOKEN_STAGES-2:0], tok_job};
+    tok_first_r <= {tok_first_r[TOKEN_STAGES-2:0], tok_first};
+    tok_idx_r   <= {tok_idx_r[TOKEN_STAGES-2:0], tok_idx};
+    tok_batch_r <= {tok_batch_r[TOKEN_STAGES-2:0], tok_batch};
+  end
+
+  // Header reads, one cycle before the kernel result
+  assign late_valid     = tok_valid_r[TOKEN_STAGES-1];
+  assign late_job       = tok_job_r[TOKEN_STAGES-1];
+  assign late_first     = tok_first_r[TOKEN_STAGES-1];
+  assign o_header_ren   = late_valid;
+  assign o_header_raddr = tok_idx_r[TOKEN_STAGES-1];
+  assign o_seq_ren      = late_valid && late_job;
+  assign o_seq_raddr    = tok_batch_r[TOKEN_STAGES-1];
+
+  // A seq entry is released when the next batch's first header is read, the
+  // cheapest point at which its last header is known to be out.
+  assign o_ring_free    = late_valid;
+  assign o_desc_free    = late_valid && late_job && late_first && have_batch_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      have_batch_r <= 1'b0;
+      out_valid_r  <= 1'b0;
+    end else begin
+      if (late_valid && late_job && late_first) begin
+        have_batch_r <= 1'b1;
+      end
+      out_valid_r <= late_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_job_r <= late_job;
+  end
+
+  // Header and markers
+  assign {hd_mark, hd_slot, hd_instr, hd_mask} = i_header_rdata;
+
+  assign o_hdr_valid = out_valid_r && out_job_r;
+  assign o_hdr.slot = hd_slot;
+  assign o_hdr.instr = hd_instr;
+  assign o_hdr.seq = i_seq_rdata;
+  assign o_hdr.mask = hd_mask;
+  assign o_mark_valid = out_valid_r && (hd_mark.enter_valid || hd_mark.leave_valid);
+  assign o_mark = hd_mark;
+
+  // Assertions
+`ifndef SYNTHESIS
+  logic out_first_r;
+
+  always_ff @(posedge i_clk) begin
+    out_first_r <= late_first;
+  end
+
+  a_job_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |=> !o_job_valid);
+
+  a_hdr_follows_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_job_valid |-> ##KERNEL_LATENCY o_hdr_valid);
+
+  a_hdr_has_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_hdr_valid |-> $past(
+      o_job_valid, KERNEL_LATENCY
+  ));
+
+  // Markers sit on the first entry of their batch, so a header that shares
+  // their cycle is the first of the batch they precede.
+  a_mark_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mark_valid && o_hdr_valid |-> out_first_r);
+
+  a_mark_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mark_valid |-> out_first_r || !out_job_r);
+
+  a_read_closed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> pending);
+
+  a_bypass_entry :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass |-> i_ready_valid && i_ready_ptr == rd_ptr_inc);
+
+  a_hint_markers_only :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      rd_data_valid_r && rd_hinted_r |-> !op_job);
+
+  a_entry_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) rd_data_valid_r |-> !$isunknown(
+      {op_job, op_first}
+  ));
+`endif
+
+endmodule
