@@ -101,6 +101,186 @@ root::
 Reference models
 ----------------
 
+The reference model is written in C from the interface specification alone and
+is linked into both simulators through DPI-C. ``dv/model/tio_model.c`` follows
+the event stream, the register bus and the delivered beats, and
+``dv/model/tio_arb_model.c`` follows the arbiter and the credit counters cycle
+by cycle. The testbench includes the imports from
+``dv/tb/tio_model_dpi.svh``. On a write with ``PSTRB`` other than 0xF it sets
+bit 4 of the ``write`` argument, so that the model expects ``PSLVERR``.
+
+Everything that depends only on the order of events and register writes is
+computed exactly: the forward and reverse maps with the batch boundary rule,
+the sixteen-level book of every slot, batches and their split at the 65th
+slot, and every job with its slot, instrument, mask, sequence number, kernel
+set and the nine levels of each side that feed the kernel. The kernel is the
+direct form of the specification in 64-bit arithmetic followed by sat32.
+
+What the model cannot see is the cycle in which the block applies a job to the
+per-core records, and therefore whether a grant came before or after a given
+job. We keep, for every core and slot, all jobs and remap markers since the
+core's last delivered record of that slot, and decide when a beat arrives
+which point of that history the grant took. The jobs up to that point are
+then consumed.
+
+Checking a beat
+~~~~~~~~~~~~~~~
+
+A beat answers the oldest grant seen on ``o_arb_grant`` that has no beat yet,
+so ``o_m_tdest`` must name that core, and the grant cycle is known exactly.
+The model then looks in that core's history for a job with the beat's
+``INSTR`` and ``SEQ`` and checks the record that a grant right after this job
+would have taken.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Field
+     - Expected
+   * - ``MASK``, ``RESYNC``
+     - The OR of the masks of the jobs since the last delivery or the last
+       marker, with ``RESYNC`` clear. After an enter marker, all ones with
+       ``RESYNC`` set.
+   * - ``CONFLATED``
+     - The record became pending at the first job at which the core was
+       subscribed and had a hit (or the resync flag). ``CONFLATED`` is 0 when
+       that job is the one the beat carries and 1 when it is an earlier one.
+   * - ``D``
+     - d_J of the job, with ``J`` as the core's ``CFG`` held at the grant.
+   * - ``SEQ``
+     - Strictly increasing per core and instrument.
+   * - Bits 127:126, ``o_m_tlast``
+     - Zero and one.
+
+A beat that no job of the core's history explains, or whose record could
+never have become pending, is an error. One more rule comes from grant order.
+Beats leave in grant order and jobs are applied in job order, so once a beat
+carries job n, every job and marker up to n was applied before any later
+grant. A later beat that leaves out such a job of its own slot, or that
+delivers a record of a slot whose marker is already known applied, is an
+error.
+
+Free orderings
+~~~~~~~~~~~~~~
+
+Where the specification leaves an order free, the model accepts every outcome
+that the order allows. A job counts as "in flight" from the cycle before its
+batch closed until a grant of a beat carrying it or a later job, and at most
+1,024 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Case
+     - Accepted
+   * - ``SUB``, ``INTEREST``, ``CFG`` or ``THRESHOLD`` written while a job
+       is in flight
+     - The job is matched with any value the register held while it was in
+       flight. A job that may or may not have made a record pending is
+       treated as either.
+   * - ``KCMD`` written while a job is in flight
+     - Any version of the set's weights held from the cycle before the
+       batch's first event until the end of the flight, the same version for
+       both sides. A mix of old and new weights is an error.
+   * - ``J`` written close to a grant
+     - ``J`` held in the cycle before, of or after the grant.
+   * - Queue drop
+     - A beat with ``RESYNC`` set and an all-ones mask but no enter marker
+       before it, if the core could have held 32 other pending records when
+       some later record became pending, and the slot had a job after that.
+       ``CONFLATED`` is not checked on such a beat.
+   * - ``MAP_BUSY``
+     - Set while a call waits for its boundary. Either value for 64 cycles
+       after the call applies, and 64 cycles after each later event. A read
+       of zero ends that window.
+   * - ``RMAP``
+     - The value before or after the call while ``MAP_BUSY`` may be set. A
+       freed slot reads ``VALID`` clear with its last fields or with zero.
+   * - ``STATUS.INIT``
+     - Set from 3 to 511 cycles after the last reset cycle and clear from 518
+       cycles on. ``SUB`` and ``RMAP`` accesses must not complete in the
+       first range.
+   * - ``UNMAPPED``, ``SPLITS``
+     - Any value that the count had in the last 32 cycles.
+   * - ``CREDIT`` read
+     - The count at the end of the read's cycle or of one of the three
+       cycles before.
+   * - ``o_arb_credit``
+     - Exactly count not zero, except that a write that lifts a count from
+       zero may show one cycle late.
+   * - ``PRIO`` written close to a grant
+     - A pick made with the old ``PRIO`` during two cycles after the write.
+
+``DROPS`` and ``CONFLATIONS`` are checked against bounds. The lower bound
+counts the drops and conflations that the delivered beats prove. The upper
+bound counts the records that could have been dropped and the jobs that met a
+possibly pending record. A configuration or kernel write while jobs may be in
+flight makes the upper bound unknown for the affected cores until the next
+reset, and only the lower bound is checked from then on.
+
+Every other register read is exact: ``ID``, ``ERROR``, ``MAP_CMD``, the
+staged weights, ``KCMD``, the weights of every set, ``INTEREST``, ``CFG``,
+``THRESHOLD`` and ``SUB``. ``PSLVERR`` is checked on every transfer, and for
+a ``MAP_CMD`` write while ``MAP_BUSY`` may be either value the model follows
+the block.
+
+Arbiter model
+~~~~~~~~~~~~~
+
+The arbiter model is exact. Every cycle out of reset it forms the requests
+from ``o_arb_staged`` and ``o_arb_credit``, computes each core's effective
+priority from ``PRIO`` and its wait count, and checks that ``o_arb_grant``
+names the core that the rule of the specification picks, or is zero when
+``o_arb_room`` is clear or nobody requests. It then advances the wait counts
+and the pointer of the granted priority with the grant that was seen, so that
+one fault is reported once. Credit counts follow ``CREDIT`` writes and grants,
+a write and a grant in the same cycle both apply, and a sum above 65,535
+saturates and sets the core's ``CREDIT_OVF`` bit.
+
+End of test
+~~~~~~~~~~~
+
+``tio_model_beats_owed()`` returns the grants without a beat plus the records
+that must be pending, which are those whose core was subscribed with a hit
+under every register value the flight allowed, or had the resync flag. When
+the test ends with ``drained`` set, each of them is an error unless a queue
+drop could have removed it. ``tio_model_checks()`` counts every beat, every
+cycle with a grant or an expected grant, every transfer's ``PSLVERR``, every
+read value and every record rechecked at the end.
+
+Limits
+~~~~~~
+
+* The upper bound on a core's pending records includes records already
+  granted whose beat has not arrived, so a block that drops a record early
+  can pass while the model's bound is at 32 or above.
+* ``o_arb_staged`` is checked only through the grants and beats that follow
+  from it.
+* The timing of ``MAP_BUSY``, ``STATUS.INIT`` and the event counters is
+  checked within the windows above, and the latency and rate targets are left
+  to the testbench.
+* Register histories keep the last eight values. A job in flight across more
+  writes than that sees the register as unknown.
+* Counters wrapping at 2^32 are not modelled.
+
+Self-test
+~~~~~~~~~
+
+``dv/model/tests/tio_model_test.c`` drives the model through hand-worked
+cases and, for most of them, a wrong variant that the model must report. The
+cases cover each opcode's row change and mask, a five-tap kernel worked by
+hand at ``J`` = 1 and 4, saturation at both ends, conflation, interest and
+threshold hits, the boundary rule and markers, drops, a split batch, kernel
+writes in flight, arbitration with aging, credit overflow and an undelivered
+record. It builds and runs from the repository root::
+
+   mkdir -p build
+   gcc -O2 -Wall -Wextra -o build/tio_model_test dv/model/tio_model.c \
+     dv/model/tio_arb_model.c dv/model/tests/tio_model_test.c
+   build/tio_model_test
+
 Test plan
 ---------
 
