@@ -199,6 +199,8 @@ module tio_csr
 
   logic                         map_busy;
 
+  // A call counts as busy in the cycle after it too, because the ingress may
+  // show its own busy flag one cycle late.
   assign map_busy = i_map_busy || map_sent_r || init_r;
 
   // Read mux
