@@ -523,6 +523,11 @@ Where requests meet
        tail.
    * - Change of ``J`` while a record is pending
      - The beat carries d_J with ``J`` as it is at the grant.
+   * - ``PRIO`` write and arbitration
+     - The new priority applies from the cycle after the write completes.
+   * - Credit overflow and a write-1-to-clear of its ``ERROR`` bit in one
+       cycle
+     - The bit stays set.
 
 Errors and limits
 -----------------
