@@ -1,0 +1,7 @@
+--timescale 1ps/1ps
+rtl/tio_pkg.sv
+rtl/tio_mult.sv
+rtl/tio_kernel_presum.sv
+rtl/tio_kernel_core.sv
+rtl/tio_kernel.sv
+dv/unit/kernel/tb_kernel.sv
