@@ -87,7 +87,7 @@ def leaf_counts(modules, name, memo):
 
 
 def is_mult(module):
-    return re.fullmatch(re.escape(MULT_MODULE) + r"(\$\d+|__\w+)?", module) is not None
+    return re.fullmatch(re.escape(MULT_MODULE) + r"((\$\w+)+|__\w+)?", module) is not None
 
 
 def mult_instances(modules, name, memo):
