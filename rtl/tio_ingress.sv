@@ -50,7 +50,7 @@ module tio_ingress
   localparam int unsigned ENTRY_VALID_BIT = ENTRY_SLOT_LSB + SLOT_W;
 
   // Stream port
-  logic                                      run_r;
+  logic                                      swept_r;
   logic                                      bubble;
   logic                                      accept;
   instr_t                                    in_instr;
@@ -92,6 +92,7 @@ module tio_ingress
   seq_t                                      s1_seq_r;
 
   logic    [ MAP_WORD_W-1:0]                 s1_word;
+  logic    [ENTRY_POS_W-1:0]                 s1_pos;
   logic    [MAP_ENTRY_W-1:0]                 s1_entry;
   logic                                      s1_mapped;
   slot_t                                     s1_slot;
@@ -102,6 +103,7 @@ module tio_ingress
   // Fresh bits and counter
   logic    [  NUM_SLOTS-1:0]                 fresh_r;
   logic    [  NUM_SLOTS-1:0]                 fresh_nxt;
+  slot_t                                     fresh_set_slot;
   count_t                                    unmapped_r;
 
   // Output beat
@@ -110,7 +112,7 @@ module tio_ingress
   event_t                                    ev_nxt;
 
   // Stream handshake
-  assign o_s_tready = i_rst_n && run_r && !i_init && i_space_ok && !bubble;
+  assign o_s_tready = i_rst_n && swept_r && !i_init && i_space_ok && !bubble;
   assign accept = i_s_tvalid && o_s_tready;
   assign in_instr = i_s_tdata[EV_INSTR_LSB+:INSTR_W];
   assign in_word = in_instr[INSTR_W-1:ENTRY_POS_W];
@@ -194,29 +196,30 @@ module tio_ingress
   // Stage 1 registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      run_r      <= 1'b0;
+      swept_r    <= 1'b0;
       s1_valid_r <= 1'b0;
     end else begin
-      run_r      <= 1'b1;
+      swept_r    <= swept_r || i_init;
       s1_valid_r <= accept;
     end
   end
 
+  // Data registers load every cycle, the valid bits qualify them
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      s1_last_r   <= i_s_tlast;
-      s1_opcode_r <= opcode_e'(i_s_tdata[EV_OPCODE_LSB+:2]);
-      s1_side_r   <= side_e'(i_s_tdata[EV_SIDE_BIT]);
-      s1_level_r  <= i_s_tdata[EV_LEVEL_LSB+:LEVEL_W];
-      s1_qty_r    <= i_s_tdata[EV_QTY_LSB+:QTY_W];
-      s1_instr_r  <= in_instr;
-      s1_seq_r    <= i_s_tdata[EV_SEQ_LSB+:SEQ_W];
-    end
+    s1_last_r   <= i_s_tlast;
+    s1_opcode_r <= opcode_e'(i_s_tdata[EV_OPCODE_LSB+:2]);
+    s1_side_r   <= side_e'(i_s_tdata[EV_SIDE_BIT]);
+    s1_level_r  <= i_s_tdata[EV_LEVEL_LSB+:LEVEL_W];
+    s1_qty_r    <= i_s_tdata[EV_QTY_LSB+:QTY_W];
+    s1_instr_r  <= in_instr;
+    s1_seq_r    <= i_s_tdata[EV_SEQ_LSB+:SEQ_W];
   end
 
   // Map entry
-  assign s1_word  = fix_valid ? fix_word : fwd_rdata[s1_instr_r[ENTRY_POS_W]];
-  assign s1_entry = s1_word[s1_instr_r[ENTRY_POS_W-1:0]*MAP_ENTRY_W+:MAP_ENTRY_W];
+  assign s1_word = fwd_rdata[s1_instr_r[ENTRY_POS_W]];
+  assign s1_pos = s1_instr_r[ENTRY_POS_W-1:0];
+  assign s1_entry = fix_valid ? fix_word[s1_pos*MAP_ENTRY_W+:MAP_ENTRY_W]
+                              : s1_word[s1_pos*MAP_ENTRY_W+:MAP_ENTRY_W];
 
   // Between the boundary and the landing of the writes the memory still holds
   // the old mapping, so the call is applied here. The only other entry that
@@ -240,10 +243,14 @@ module tio_ingress
   assign s1_fresh = s1_mapped
       && (fresh_r[s1_slot] || (mark.enter_valid && (mark.enter_slot == s1_slot)));
 
+  assign fresh_set_slot = i_init ? slot_t'(i_init_addr) : mark.enter_slot;
+
+  // The reset sweep sets every fresh bit, so the bits need no reset of their
+  // own and share the set decoder with the enter marker.
   always_comb begin
     fresh_nxt = fresh_r;
-    if (mark.enter_valid) begin
-      fresh_nxt[mark.enter_slot] = 1'b1;
+    if (i_init || mark.enter_valid) begin
+      fresh_nxt[fresh_set_slot] = 1'b1;
     end
     if (s1_mapped) begin
       fresh_nxt[s1_slot] = 1'b0;
@@ -251,11 +258,7 @@ module tio_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      fresh_r <= '1;
-    end else begin
-      fresh_r <= fresh_nxt;
-    end
+    fresh_r <= fresh_nxt;
   end
 
   // Unmapped count
@@ -295,9 +298,7 @@ module tio_ingress
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_beat) begin
-      ev_r <= ev_nxt;
-    end
+    ev_r <= ev_nxt;
   end
 
   assign o_ev_valid = ev_valid_r;

@@ -1,9 +1,9 @@
-// Remap engine of the ingress. A map call is latched and the old state around
-// it is read back: the reverse map entry of the call's slot, the forward word
-// of the called instrument and then the forward word of the slot's old
-// occupant. From the batch boundary on, the ingress maps events through the
-// call itself until the memory writes have landed, and the writes go out only
-// after the call's markers have been sent.
+// Remap engine of the ingress. A map call is latched, and the reverse map
+// entry of its slot and the forward word of its instrument are read back,
+// taking forward read cycles that the event stream leaves free. From the batch
+// boundary on, the ingress maps events through the call itself. Once the
+// markers are out, the engine writes both maps, then reads, clears and writes
+// back the old occupant's word if that lies elsewhere.
 module tio_remap
   import tio_pkg::*;
 #(
@@ -77,125 +77,123 @@ module tio_remap
   localparam int unsigned STATE_W = 3;
   localparam logic [STATE_W-1:0] ST_IDLE = 3'd0;
   localparam logic [STATE_W-1:0] ST_READ = 3'd1;
-  localparam logic [STATE_W-1:0] ST_READ_OLD = 3'd2;
-  localparam logic [STATE_W-1:0] ST_HOLD = 3'd3;
-  localparam logic [STATE_W-1:0] ST_WRITE_NEW = 3'd4;
-  localparam logic [STATE_W-1:0] ST_WRITE_OLD = 3'd5;
+  localparam logic [STATE_W-1:0] ST_HOLD = 3'd2;
+  localparam logic [STATE_W-1:0] ST_WRITE_NEW = 3'd3;
+  localparam logic [STATE_W-1:0] ST_WRITE_SLOT = 3'd4;
+  localparam logic [STATE_W-1:0] ST_READ_OLD = 3'd5;
+  localparam logic [STATE_W-1:0] ST_WRITE_OLD = 3'd6;
 
   function automatic logic [MAP_ENTRY_W-1:0] entry_of(input logic [MAP_WORD_W-1:0] word,
                                                       input logic [ENTRY_POS_W-1:0] pos);
     return word[pos*MAP_ENTRY_W+:MAP_ENTRY_W];
   endfunction
 
-  logic      [     STATE_W-1:0] state_r;
-  logic      [     STATE_W-1:0] state_nxt;
-  map_call_t                    call_r;
-  map_call_t                    call_nxt;
-  logic                         start;
+  logic [STATE_W-1:0] state_r;
+  logic [STATE_W-1:0] state_nxt;
+  map_call_t call_r;
+  map_call_t call_nxt;
+  logic start;
 
   // Boundary tracking
-  logic                         batch_open_r;
-  logic                         batch_open_nxt;
-  logic                         applied_r;
-  logic                         applied_nxt;
-  logic                         applied_s1_r;
+  logic batch_open_r;
+  logic batch_open_nxt;
+  logic applied_r;
+  logic applied_nxt;
+  logic applied_s1_r;
 
   // Old state read back
-  logic                         new_known_r;
-  logic                         new_known_nxt;
-  logic      [  MAP_WORD_W-1:0] new_word_r;
-  logic      [  MAP_WORD_W-1:0] new_word_nxt;
-  logic                         rev_rd_r;
-  logic                         rev_rd_nxt;
-  logic                         rev_known_r;
-  logic                         rev_known_nxt;
-  logic      [RMAP_ENTRY_W-1:0] old_rmap_r;
-  logic      [RMAP_ENTRY_W-1:0] old_rmap_nxt;
-  logic      [  MAP_WORD_W-1:0] old_word_r;
-  logic      [  MAP_WORD_W-1:0] old_word_nxt;
-  logic                         got_r;
-  logic                         got_nxt;
-  logic      [      WAIT_W-1:0] wait_r;
-  logic      [      WAIT_W-1:0] wait_nxt;
-  logic                         bubble_r;
-  logic                         bubble_nxt;
+  logic new_known_r;
+  logic new_known_nxt;
+  logic rev_rd_r;
+  logic rev_known_r;
+  logic rev_known_nxt;
+  logic [RMAP_ENTRY_W-1:0] old_rmap_r;
+  logic [RMAP_ENTRY_W-1:0] old_rmap_nxt;
+  logic [MAP_WORD_W-1:0] word_r;
+  logic [MAP_WORD_W-1:0] word_nxt;
+  logic got_r;
+  logic got_nxt;
+  logic [WAIT_W-1:0] wait_r;
+  logic [WAIT_W-1:0] wait_nxt;
+  logic bubble_r;
+  logic bubble_nxt;
 
   // Call analysis
-  instr_t                       new_instr;
-  logic      [ WORD_ADDR_W-1:0] new_addr;
-  instr_t                       old_instr;
-  logic      [ WORD_ADDR_W-1:0] old_addr;
-  logic      [ WORD_ADDR_W-1:0] accept_addr;
-  logic                         old_valid;
-  logic                         old_other;
-  logic                         old_shares_word;
-  logic      [  MAP_WORD_W-1:0] old_source;
-  logic      [ MAP_ENTRY_W-1:0] old_entry;
-  logic                         old_clear;
-  logic      [ MAP_ENTRY_W-1:0] new_entry;
-  logic      [ MAP_ENTRY_W-1:0] new_entry_next;
-  logic                         slot_freed;
-  logic      [  MAP_WORD_W-1:0] new_word_next;
-  logic      [  MAP_WORD_W-1:0] old_word_next;
+  instr_t new_instr;
+  logic [ENTRY_POS_W-1:0] new_pos;
+  logic [WORD_ADDR_W-1:0] new_addr;
+  instr_t old_instr;
+  logic [ENTRY_POS_W-1:0] old_pos;
+  logic [WORD_ADDR_W-1:0] old_addr;
+  logic [WORD_ADDR_W-1:0] accept_addr;
+  logic old_other;
+  logic old_shares_word;
+  logic old_needs_word;
+  logic [MAP_ENTRY_W-1:0] old_entry;
+  logic old_clear;
+  logic [MAP_ENTRY_W-1:0] new_entry;
+  logic slot_freed;
+  logic [MAP_WORD_W-1:0] word_write;
 
   // Markers
-  logic                         marks_done_r;
-  logic                         marks_done_nxt;
-  logic                         new_now_valid;
-  logic      [  MAP_WORD_W-1:0] new_now_word;
-  logic      [ MAP_ENTRY_W-1:0] new_now;
-  logic                         mark_emit;
-  logic                         mark_enter;
-  logic                         mark_leave;
+  logic marks_done_r;
+  logic marks_done_nxt;
+  logic new_now_valid;
+  logic [MAP_WORD_W-1:0] new_now_word;
+  logic [MAP_ENTRY_W-1:0] new_now;
+  logic mark_emit;
+  logic mark_enter;
+  logic mark_leave;
 
   // Reverse map port
-  logic                         rev_en;
-  logic                         rev_we;
-  slot_t                        rev_addr;
-  logic      [RMAP_ENTRY_W-1:0] rev_wdata;
-  logic      [RMAP_ENTRY_W-1:0] rev_rdata;
-  logic                         eng_rev_rd;
-  logic                         eng_rev_wr;
-  logic                         csr_rd;
-  logic                         csr_rd_r;
+  logic rev_en;
+  logic rev_we;
+  slot_t rev_addr;
+  logic [RMAP_ENTRY_W-1:0] rev_wdata;
+  logic [RMAP_ENTRY_W-1:0] rev_rdata;
+  logic eng_rev_rd;
+  logic eng_rev_wr;
+  logic csr_rd;
+  logic csr_rd_r;
 
   // Stage 1 tags
-  logic                         window_r;
-  logic                         window_hit_r;
-  logic                         fix_r;
-  logic                         fix_old_r;
+  logic window_r;
+  logic window_hit_r;
+  logic fix_r;
 
   assign start = i_map_valid && (state_r == ST_IDLE);
 
   // Call analysis
   assign new_instr = call_r.instr;
+  assign new_pos = new_instr[ENTRY_POS_W-1:0];
   assign new_addr = new_instr[INSTR_W-1:ENTRY_POS_W];
   assign old_instr = old_rmap_r[RMAP_INSTR_LSB+:INSTR_W];
+  assign old_pos = old_instr[ENTRY_POS_W-1:0];
   assign old_addr = old_instr[INSTR_W-1:ENTRY_POS_W];
   assign accept_addr = i_accept_instr[INSTR_W-1:ENTRY_POS_W];
-  assign old_valid = old_rmap_r[RMAP_VALID_BIT];
-  assign old_other = call_r.map && old_valid && (old_instr != new_instr);
+  assign old_other = call_r.map && old_rmap_r[RMAP_VALID_BIT] && (old_instr != new_instr);
   assign old_shares_word = old_addr == new_addr;
-  assign old_source = old_shares_word ? new_word_r : old_word_r;
-  assign old_entry = entry_of(old_source, old_instr[ENTRY_POS_W-1:0]);
-  assign old_clear = old_other && old_entry[ENTRY_VALID_BIT]
-      && (old_entry[ENTRY_SLOT_LSB+:SLOT_W] == call_r.slot);
-  assign new_entry = entry_of(new_word_r, new_instr[ENTRY_POS_W-1:0]);
-  assign new_entry_next = call_r.map ? {1'b1, call_r.slot, call_r.kset} : '0;
+  assign old_needs_word = old_other && !old_shares_word;
+
+  // The word register holds the new instrument's word until that word is
+  // written, then the old occupant's word.
+  assign new_entry = entry_of(word_r, new_pos);
+  assign old_entry = entry_of(word_r, old_pos);
   assign slot_freed = new_entry[ENTRY_VALID_BIT]
       && (!call_r.map || (new_entry[ENTRY_SLOT_LSB+:SLOT_W] != call_r.slot));
+  assign old_clear = old_other && old_entry[ENTRY_VALID_BIT]
+      && (old_entry[ENTRY_SLOT_LSB+:SLOT_W] == call_r.slot)
+      && (old_shares_word || (state_r == ST_WRITE_OLD));
 
   always_comb begin
-    new_word_next = new_word_r;
-    if (old_clear && old_shares_word) begin
-      new_word_next[old_instr[ENTRY_POS_W-1:0]*MAP_ENTRY_W+:MAP_ENTRY_W] = '0;
+    word_write = word_r;
+    if (old_clear) begin
+      word_write[old_pos*MAP_ENTRY_W+:MAP_ENTRY_W] = '0;
     end
-    new_word_next[new_instr[ENTRY_POS_W-1:0]*MAP_ENTRY_W+:MAP_ENTRY_W] = new_entry_next;
-  end
-
-  always_comb begin
-    old_word_next = old_word_r;
-    old_word_next[old_instr[ENTRY_POS_W-1:0]*MAP_ENTRY_W+:MAP_ENTRY_W] = '0;
+    if (state_r == ST_WRITE_NEW) begin
+      word_write[new_pos*MAP_ENTRY_W+:MAP_ENTRY_W] =
+          call_r.map ? {1'b1, call_r.slot, call_r.kset} : '0;
+    end
   end
 
   // Control reads, the first one in the cycle of the call
@@ -214,6 +212,7 @@ module tio_remap
       o_ctl_word = old_addr;
     end
   end
+
   assign got_nxt = o_ctl_req && i_ctl_grant;
 
   always_comb begin
@@ -228,48 +227,36 @@ module tio_remap
     end
   end
 
-  // Read results
+  // Read results and written words
   always_comb begin
     new_known_nxt = new_known_r;
-    new_word_nxt  = new_word_r;
-    old_word_nxt  = old_word_r;
     rev_known_nxt = rev_known_r;
     old_rmap_nxt  = old_rmap_r;
+    word_nxt      = word_r;
     if (start) begin
       new_known_nxt = 1'b0;
       rev_known_nxt = 1'b0;
-    end
-    if (got_r && (state_r == ST_READ)) begin
-      new_known_nxt = 1'b1;
-      new_word_nxt  = i_fwd_rdata[new_instr[ENTRY_POS_W]];
-    end
-    if (got_r && (state_r == ST_READ_OLD)) begin
-      old_word_nxt = i_fwd_rdata[old_instr[ENTRY_POS_W]];
     end
     if (rev_rd_r) begin
       rev_known_nxt = 1'b1;
       old_rmap_nxt  = rev_rdata;
     end
-  end
-
-  // Batch boundary
-  assign batch_open_nxt = i_accept ? !i_accept_last : batch_open_r;
-
-  always_comb begin
-    applied_nxt = applied_r;
-    if (start) begin
-      applied_nxt = !batch_open_nxt;
-    end else if (state_r == ST_WRITE_OLD) begin
-      applied_nxt = 1'b0;
-    end else if ((state_r != ST_IDLE) && i_accept && i_accept_last) begin
-      applied_nxt = 1'b1;
+    if (got_r && (state_r == ST_READ)) begin
+      new_known_nxt = 1'b1;
+      word_nxt      = i_fwd_rdata[new_addr[0]];
+    end
+    if (got_r && (state_r == ST_READ_OLD)) begin
+      word_nxt = i_fwd_rdata[old_addr[0]];
+    end
+    if ((state_r == ST_WRITE_NEW) || (state_r == ST_WRITE_OLD)) begin
+      word_nxt = word_write;
     end
   end
 
   // Markers
   assign new_now_valid = new_known_r || (got_r && (state_r == ST_READ));
-  assign new_now_word = new_known_r ? new_word_r : i_fwd_rdata[new_instr[ENTRY_POS_W]];
-  assign new_now = entry_of(new_now_word, new_instr[ENTRY_POS_W-1:0]);
+  assign new_now_word = new_known_r ? word_r : i_fwd_rdata[new_addr[0]];
+  assign new_now = entry_of(new_now_word, new_pos);
   assign mark_emit = (state_r != ST_IDLE) && applied_s1_r && !marks_done_r && new_now_valid;
   assign mark_enter = call_r.map
       && !(new_now[ENTRY_VALID_BIT] && (new_now[ENTRY_SLOT_LSB+:SLOT_W] == call_r.slot));
@@ -297,11 +284,6 @@ module tio_remap
       end
       ST_READ: begin
         if (new_known_r && rev_known_r) begin
-          state_nxt = (old_other && !old_shares_word) ? ST_READ_OLD : ST_HOLD;
-        end
-      end
-      ST_READ_OLD: begin
-        if (got_r) begin
           state_nxt = ST_HOLD;
         end
       end
@@ -311,7 +293,15 @@ module tio_remap
         end
       end
       ST_WRITE_NEW: begin
-        state_nxt = ST_WRITE_OLD;
+        state_nxt = ST_WRITE_SLOT;
+      end
+      ST_WRITE_SLOT: begin
+        state_nxt = old_needs_word ? ST_READ_OLD : ST_IDLE;
+      end
+      ST_READ_OLD: begin
+        if (got_r) begin
+          state_nxt = ST_WRITE_OLD;
+        end
       end
       ST_WRITE_OLD: begin
         state_nxt = ST_IDLE;
@@ -322,27 +312,30 @@ module tio_remap
     endcase
   end
 
-  // Forward writes
+  // Batch boundary
+  assign batch_open_nxt = i_accept ? !i_accept_last : batch_open_r;
+
   always_comb begin
-    o_fwd_wen   = 1'b0;
-    o_fwd_waddr = new_addr;
-    o_fwd_wdata = new_word_next;
-    if (state_r == ST_WRITE_NEW) begin
-      o_fwd_wen = 1'b1;
-    end
-    if (state_r == ST_WRITE_OLD) begin
-      o_fwd_wen   = old_clear && !old_shares_word;
-      o_fwd_waddr = old_addr;
-      o_fwd_wdata = old_word_next;
+    applied_nxt = applied_r;
+    if (start) begin
+      applied_nxt = !batch_open_nxt;
+    end else if (state_nxt == ST_IDLE) begin
+      applied_nxt = 1'b0;
+    end else if (i_accept && i_accept_last) begin
+      applied_nxt = 1'b1;
     end
   end
 
+  // Forward writes
+  assign o_fwd_wen = (state_r == ST_WRITE_NEW) || ((state_r == ST_WRITE_OLD) && old_clear);
+  assign o_fwd_waddr = (state_r == ST_WRITE_OLD) ? old_addr : new_addr;
+  assign o_fwd_wdata = word_write;
+
   // Reverse map port, sweep first, then the engine, then register reads
   assign eng_rev_rd = start || ((state_r == ST_READ) && !rev_known_r && !rev_rd_r);
-  assign eng_rev_wr = ((state_r == ST_WRITE_NEW) && call_r.map)
-      || ((state_r == ST_WRITE_OLD) && slot_freed);
+  assign eng_rev_wr = ((state_r == ST_WRITE_NEW) && slot_freed)
+      || ((state_r == ST_WRITE_SLOT) && call_r.map);
   assign csr_rd = i_rmap_req && !csr_rd_r && !i_init && !eng_rev_rd && !eng_rev_wr;
-  assign rev_rd_nxt = eng_rev_rd && !i_init;
 
   always_comb begin
     rev_en    = 1'b0;
@@ -359,7 +352,7 @@ module tio_remap
     end else if (eng_rev_wr) begin
       rev_en = 1'b1;
       rev_we = 1'b1;
-      if (state_r == ST_WRITE_NEW) begin
+      if (state_r == ST_WRITE_SLOT) begin
         rev_addr  = call_r.slot;
         rev_wdata = {1'b1, call_r.kset, call_r.instr};
       end else begin
@@ -410,7 +403,7 @@ module tio_remap
       applied_r    <= applied_nxt;
       applied_s1_r <= applied_r;
       new_known_r  <= new_known_nxt;
-      rev_rd_r     <= rev_rd_nxt;
+      rev_rd_r     <= eng_rev_rd && !i_init;
       rev_known_r  <= rev_known_nxt;
       got_r        <= got_nxt;
       wait_r       <= wait_nxt;
@@ -425,11 +418,9 @@ module tio_remap
   // Call and read data
   always_ff @(posedge i_clk) begin
     call_r       <= call_nxt;
-    new_word_r   <= new_word_nxt;
-    old_word_r   <= old_word_nxt;
+    word_r       <= word_nxt;
     old_rmap_r   <= old_rmap_nxt;
     window_hit_r <= i_accept_instr == call_r.instr;
-    fix_old_r    <= state_r == ST_WRITE_OLD;
   end
 
   assign o_map_busy = (state_r != ST_IDLE) || i_init;
@@ -439,8 +430,11 @@ module tio_remap
   assign o_call_map = call_r.map;
   assign o_call_slot = call_r.slot;
   assign o_call_kset = call_r.kset;
+
+  // A collision reads the word just written, which the word register holds
+  // for one more cycle.
   assign o_fix_valid = fix_r;
-  assign o_fix_word = fix_old_r ? old_word_next : new_word_next;
+  assign o_fix_word = word_r;
 
 `ifndef SYNTHESIS
   // Register unit contract
@@ -464,6 +458,9 @@ module tio_remap
   a_write_after_marks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     state_r == ST_WRITE_NEW |-> applied_r && marks_done_r && new_known_r && rev_known_r);
+  a_old_word_after_new :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_READ_OLD |-> applied_r && old_needs_word);
   a_marks_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_emit |=> !mark_emit);
   a_no_write_in_sweep :
