@@ -78,13 +78,11 @@ module tio_coalescer
   logic                                     close_dummy;
   logic                                     entry_first;
   logic    [ RING_IDX_W-1:0]                entry_idx;
-  marker_t                                  mark_cur;
-  marker_t                                  entry_mark;
+  logic                                     mark_pending;
   logic    [  NUM_SIDES-1:0]                touched_r;
 
   // Open batch
-  marker_t                                  mark_open_r;
-  marker_t                                  mark_open_nxt;
+  logic                                     mark_pending_r;
   logic    [ RING_IDX_W-1:0]                open_first_r;
   logic    [ RING_IDX_W-1:0]                open_first_nxt;
   logic    [ RING_IDX_W-1:0]                alloc_ptr_r;
@@ -107,7 +105,7 @@ module tio_coalescer
   logic                                     p1_job_r;
   logic                                     p1_first_r;
   logic    [ RING_IDX_W-1:0]                p1_idx_r;
-  marker_t                                  p1_mark_r;
+  logic                                     p1_split_r;
   logic                                     p1_ready_valid_r;
   logic    [ RING_IDX_W-1:0]                p1_ready_ptr_r;
   logic                                     p1_bypass_ok_r;
@@ -117,10 +115,15 @@ module tio_coalescer
   logic                                     p2_job_r;
   logic                                     p2_first_r;
   logic    [ RING_IDX_W-1:0]                p2_idx_r;
-  marker_t                                  p2_mark_r;
+  logic                                     p2_split_r;
   logic                                     p2_ready_valid_r;
   logic    [ RING_IDX_W-1:0]                p2_ready_ptr_r;
   logic                                     p2_bypass_ok_r;
+
+  // Markers at the ring write
+  marker_t                                  mark_open_r;
+  marker_t                                  mark_cur;
+  marker_t                                  entry_mark;
 
   // Memories
   logic                                     operand_ren;
@@ -137,11 +140,11 @@ module tio_coalescer
 
   // Occupancy
   logic                                     ring_free;
+  logic                                     ring_alloc_r;
+  logic    [            1:0]                desc_alloc_r;
   logic                                     desc_free;
   logic    [ RING_CNT_W-1:0]                ring_used_r;
-  logic    [ RING_CNT_W-1:0]                ring_used_nxt;
   logic    [ DESC_CNT_W-1:0]                desc_used_r;
-  logic    [ DESC_CNT_W-1:0]                desc_used_nxt;
   logic                                     space_ok_r;
 
   assign ev_mapped   = i_ev_valid && i_ev.mapped;
@@ -198,17 +201,16 @@ module tio_coalescer
     end
   end
 
-  assign o_touched     = touched_r;
+  assign o_touched    = touched_r;
 
-  // Markers of the open batch
-  assign mark_cur      = ev_has_mark ? i_ev.marker : mark_open_r;
-  assign mark_open_nxt = (ev_last || split) ? '0 : mark_cur;
+  // The open batch carries markers
+  assign mark_pending = ev_has_mark || mark_pending_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mark_open_r <= '0;
+      mark_pending_r <= 1'b0;
     end else if (i_ev_valid) begin
-      mark_open_r <= mark_open_nxt;
+      mark_pending_r <= mark_pending && !ev_last && !split;
     end
   end
 
@@ -216,15 +218,13 @@ module tio_coalescer
   assign alloc_ptr_inc = (alloc_ptr_r == RING_IDX_W'(OPRING_DEPTH - 1)) ? '0 : alloc_ptr_r + 1'b1;
   assign entry_idx = hit ? ring_add(open_first_r, hit_pos) : alloc_ptr_r;
   assign entry_first = hit ? hit_pos == '0 : list_base == '0;
-  assign entry_mark = (entry_first && !split) ? mark_cur : '0;
 
   // Batch release
   //
   // A batch without a mapped event that still carries markers takes one ring
   // entry of its own with no job, which keeps the markers in drain order.
   assign close_jobs = ev_last && count_after != '0;
-  assign close_dummy = ev_last && count_after == '0
-      && (mark_cur.enter_valid || mark_cur.leave_valid);
+  assign close_dummy = ev_last && count_after == '0 && mark_pending;
   assign ring_alloc = new_slot || close_dummy;
   assign alloc_ptr_nxt = ring_alloc ? alloc_ptr_inc : alloc_ptr_r;
   assign ready_valid = split || close_jobs || close_dummy;
@@ -274,7 +274,7 @@ module tio_coalescer
       split_count_r <= '0;
     end else begin
       open_desc_r   <= open_desc_nxt;
-      split_count_r <= split_count_r + COUNT_W'(split);
+      split_count_r <= split_count_r + COUNT_W'(p1_split_r);
     end
   end
 
@@ -286,22 +286,26 @@ module tio_coalescer
       p1_valid_r       <= 1'b0;
       p1_mapped_r      <= 1'b0;
       p1_write_r       <= 1'b0;
+      p1_split_r       <= 1'b0;
       p1_ready_valid_r <= 1'b0;
       p1_bypass_ok_r   <= 1'b0;
       p2_valid_r       <= 1'b0;
       p2_mapped_r      <= 1'b0;
       p2_write_r       <= 1'b0;
+      p2_split_r       <= 1'b0;
       p2_ready_valid_r <= 1'b0;
       p2_bypass_ok_r   <= 1'b0;
     end else begin
       p1_valid_r       <= i_ev_valid;
       p1_mapped_r      <= ev_mapped;
       p1_write_r       <= ev_mapped || close_dummy;
+      p1_split_r       <= split;
       p1_ready_valid_r <= ready_valid;
       p1_bypass_ok_r   <= bypass_ok;
       p2_valid_r       <= p1_valid_r;
       p2_mapped_r      <= p1_mapped_r;
       p2_write_r       <= p1_write_r;
+      p2_split_r       <= p1_split_r;
       p2_ready_valid_r <= p1_ready_valid_r;
       p2_bypass_ok_r   <= p1_bypass_ok_r;
     end
@@ -311,18 +315,33 @@ module tio_coalescer
     p1_job_r       <= ev_mapped;
     p1_first_r     <= ev_mapped && entry_first;
     p1_idx_r       <= ev_mapped ? entry_idx : alloc_ptr_r;
-    p1_mark_r      <= ev_mapped ? entry_mark : mark_cur;
     p1_ready_ptr_r <= ready_ptr;
     p2_job_r       <= p1_job_r;
     p2_first_r     <= p1_first_r;
     p2_idx_r       <= p1_idx_r;
-    p2_mark_r      <= p1_mark_r;
     p2_ready_ptr_r <= p1_ready_ptr_r;
+  end
+
+  // Markers of the open batch
+  //
+  // They are kept here, in step with the ring writes, and go on the batch's
+  // first entry with every rewrite of it. The first entry after a split opens
+  // a batch without markers.
+  assign mark_cur = (i_upd.ev.marker.enter_valid || i_upd.ev.marker.leave_valid)
+      ? i_upd.ev.marker : mark_open_r;
+  assign entry_mark = ((p2_first_r && !p2_split_r) || !p2_job_r) ? mark_cur : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_open_r <= '0;
+    end else if (p2_valid_r) begin
+      mark_open_r <= (i_upd.ev.last || p2_split_r) ? '0 : mark_cur;
+    end
   end
 
   // Operand and header rings, batch seq queue
   assign operand_wdata = {p2_job_r, p2_first_r, i_upd.ev.kset, i_upd.bid, i_upd.ask};
-  assign header_wdata  = {p2_mark_r, i_upd.ev.slot, i_upd.ev.instr, i_upd.mask};
+  assign header_wdata  = {entry_mark, i_upd.ev.slot, i_upd.ev.instr, i_upd.mask};
 
   tio_ram_1r1w #(
       .DEPTH(OPRING_DEPTH),
@@ -397,19 +416,24 @@ module tio_coalescer
   );
 
   // Free space towards the ingress
-  assign ring_used_nxt = ring_used_r + RING_CNT_W'(ring_alloc) - RING_CNT_W'(ring_free);
-  assign desc_used_nxt = desc_used_r + DESC_CNT_W'(desc_alloc) - DESC_CNT_W'(desc_free);
-
+  //
+  // Allocations reach the counts one cycle late to keep the list lookup off
+  // the counters. The check adds the late ones and assumes that the beat of
+  // this cycle allocates too.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      ring_used_r <= '0;
-      desc_used_r <= '0;
-      space_ok_r  <= 1'b0;
+      ring_alloc_r <= 1'b0;
+      desc_alloc_r <= '0;
+      ring_used_r  <= '0;
+      desc_used_r  <= '0;
+      space_ok_r   <= 1'b0;
     end else begin
-      ring_used_r <= ring_used_nxt;
-      desc_used_r <= desc_used_nxt;
-      space_ok_r  <= ring_used_nxt < RING_CNT_W'(RING_FREE_MIN)
-          && desc_used_nxt < DESC_CNT_W'(DESC_FREE_MIN);
+      ring_alloc_r <= ring_alloc;
+      desc_alloc_r <= desc_alloc;
+      ring_used_r <= ring_used_r + RING_CNT_W'(ring_alloc_r) - RING_CNT_W'(ring_free);
+      desc_used_r <= desc_used_r + DESC_CNT_W'(desc_alloc_r) - DESC_CNT_W'(desc_free);
+      space_ok_r   <= ring_used_r + RING_CNT_W'(ring_alloc_r) < RING_CNT_W'(RING_FREE_MIN - 1)
+          && desc_used_r + DESC_CNT_W'(desc_alloc_r) < DESC_CNT_W'(DESC_FREE_MIN - 2);
     end
   end
 
@@ -440,8 +464,7 @@ module tio_coalescer
 
   a_mark_opens_batch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_has_mark |-> list_count_r == '0
-      && !mark_open_r.enter_valid && !mark_open_r.leave_valid);
+      ev_has_mark |-> list_count_r == '0 && !mark_pending_r);
 
   a_upd_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -449,7 +472,7 @@ module tio_coalescer
 
   a_space_respected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ring_alloc |-> ring_used_r < RING_CNT_W'(OPRING_DEPTH));
+      ring_alloc |-> ring_used_r + RING_CNT_W'(ring_alloc_r) < RING_CNT_W'(OPRING_DEPTH));
 `endif
 
 endmodule

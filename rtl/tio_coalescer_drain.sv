@@ -1,8 +1,9 @@
 // Drain of closed batches.
 // Walks the closed part of the operand ring in order and starts one job at most
-// every two cycles. A token for each entry read follows the kernel latency and
-// reads the entry's header, markers and batch seq in time for the kernel
-// result. An idle drain takes a one-slot batch straight from the shadow.
+// every two cycles. A short token per entry follows the kernel latency, and the
+// header side, which walks the ring in the same order, reads the entry's
+// header, markers and batch seq in time for the kernel result. An idle drain
+// takes a one-slot batch straight from the shadow.
 module tio_coalescer_drain
   import tio_pkg::*;
 #(
@@ -45,56 +46,52 @@ module tio_coalescer_drain
   localparam int unsigned TOKEN_STAGES = KERNEL_LATENCY - 1;
 
   // Read side
-  logic         [  RING_IDX_W-1:0]                 ready_r;
-  logic         [  RING_IDX_W-1:0]                 rd_ptr_r;
-  logic         [  RING_IDX_W-1:0]                 rd_ptr_inc;
-  logic         [  RING_IDX_W-1:0]                 rd_idx_r;
-  logic                                            rd_data_valid_r;
-  logic                                            rd_hinted_r;
-  logic                                            pending;
-  logic                                            idle;
-  logic                                            bypass;
-  logic                                            hint_match;
-  logic                                            issue;
-  logic                                            job_prev_r;
-  logic                                            hint_valid_r;
-  logic         [  RING_IDX_W-1:0]                 hint_idx_r;
-  logic                                            hint_pop;
-  logic                                            hint_push;
+  logic [RING_IDX_W-1:0] ready_r;
+  logic [RING_IDX_W-1:0] rd_ptr_r;
+  logic [RING_IDX_W-1:0] rd_ptr_inc;
+  logic rd_data_valid_r;
+  logic rd_hinted_r;
+  logic pending;
+  logic idle;
+  logic bypass;
+  logic hint_match;
+  logic issue;
+  logic job_prev_r;
+  logic hint_valid_r;
+  logic [RING_IDX_W-1:0] hint_idx_r;
+  logic hint_pop;
+  logic hint_push;
 
   // Operand entry
-  logic                                            op_job;
-  logic                                            op_first;
-  kset_t                                           op_kset;
-  side_levels_t                                    op_bid;
-  side_levels_t                                    op_ask;
+  logic op_job;
+  logic op_first;
+  kset_t op_kset;
+  side_levels_t op_bid;
+  side_levels_t op_ask;
 
   // Token
-  logic                                            tok_valid;
-  logic                                            tok_job;
-  logic                                            tok_first;
-  logic         [  RING_IDX_W-1:0]                 tok_idx;
-  logic         [  DESC_IDX_W-1:0]                 tok_batch;
-  logic         [  DESC_IDX_W-1:0]                 batch_r;
-  logic         [  DESC_IDX_W-1:0]                 batch_inc;
-
-  logic         [TOKEN_STAGES-1:0]                 tok_valid_r;
-  logic         [TOKEN_STAGES-1:0]                 tok_job_r;
-  logic         [TOKEN_STAGES-1:0]                 tok_first_r;
-  logic         [TOKEN_STAGES-1:0][RING_IDX_W-1:0] tok_idx_r;
-  logic         [TOKEN_STAGES-1:0][DESC_IDX_W-1:0] tok_batch_r;
+  logic tok_valid;
+  logic tok_job;
+  logic tok_first;
+  logic [TOKEN_STAGES-1:0] tok_valid_r;
+  logic [TOKEN_STAGES-1:0] tok_job_r;
+  logic [TOKEN_STAGES-1:0] tok_first_r;
 
   // Header side
-  logic                                            late_valid;
-  logic                                            late_job;
-  logic                                            late_first;
-  logic                                            have_batch_r;
-  logic                                            out_valid_r;
-  logic                                            out_job_r;
-  marker_t                                         hd_mark;
-  slot_t                                           hd_slot;
-  instr_t                                          hd_instr;
-  mask_t                                           hd_mask;
+  logic late_valid;
+  logic late_job;
+  logic late_first;
+  logic late_opens;
+  logic [RING_IDX_W-1:0] hdr_ptr_r;
+  logic [DESC_IDX_W-1:0] hdr_batch_r;
+  logic [DESC_IDX_W-1:0] hdr_batch_inc;
+  logic have_batch_r;
+  logic out_valid_r;
+  logic out_job_r;
+  marker_t hd_mark;
+  slot_t hd_slot;
+  instr_t hd_instr;
+  mask_t hd_mask;
 
   assign {op_job, op_first, op_kset, op_bid, op_ask} = i_operand_rdata;
 
@@ -138,7 +135,6 @@ module tio_coalescer_drain
   end
 
   always_ff @(posedge i_clk) begin
-    rd_idx_r    <= rd_ptr_r;
     rd_hinted_r <= hint_match;
   end
 
@@ -162,22 +158,9 @@ module tio_coalescer_drain
   end
 
   // Token for the header timeline
-  assign batch_inc = (batch_r == DESC_IDX_W'(DESC_DEPTH - 1)) ? '0 : batch_r + 1'b1;
   assign tok_valid = rd_data_valid_r || bypass;
   assign tok_job   = bypass || op_job;
   assign tok_first = bypass || op_first;
-  assign tok_idx   = bypass ? rd_ptr_r : rd_idx_r;
-  assign tok_batch = (tok_job && tok_first) ? batch_inc : batch_r;
-
-  // The batch index starts one before zero, so the first batch after reset
-  // reads seq entry zero.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      batch_r <= DESC_IDX_W'(DESC_DEPTH - 1);
-    end else if (tok_valid) begin
-      batch_r <= tok_batch;
-    end
-  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -190,30 +173,40 @@ module tio_coalescer_drain
   always_ff @(posedge i_clk) begin
     tok_job_r   <= {tok_job_r[TOKEN_STAGES-2:0], tok_job};
     tok_first_r <= {tok_first_r[TOKEN_STAGES-2:0], tok_first};
-    tok_idx_r   <= {tok_idx_r[TOKEN_STAGES-2:0], tok_idx};
-    tok_batch_r <= {tok_batch_r[TOKEN_STAGES-2:0], tok_batch};
   end
 
   // Header reads, one cycle before the kernel result
-  assign late_valid     = tok_valid_r[TOKEN_STAGES-1];
-  assign late_job       = tok_job_r[TOKEN_STAGES-1];
-  assign late_first     = tok_first_r[TOKEN_STAGES-1];
-  assign o_header_ren   = late_valid;
-  assign o_header_raddr = tok_idx_r[TOKEN_STAGES-1];
-  assign o_seq_ren      = late_valid && late_job;
-  assign o_seq_raddr    = tok_batch_r[TOKEN_STAGES-1];
+  //
+  // Tokens arrive in ring order, so the header side keeps its own ring pointer
+  // and counts batches by their first job entry. The batch index starts one
+  // before zero, so the first batch after reset reads seq entry zero.
+  assign late_valid = tok_valid_r[TOKEN_STAGES-1];
+  assign late_job = tok_job_r[TOKEN_STAGES-1];
+  assign late_first = tok_first_r[TOKEN_STAGES-1];
+  assign late_opens = late_valid && late_job && late_first;
+  assign hdr_batch_inc = (hdr_batch_r == DESC_IDX_W'(DESC_DEPTH - 1)) ? '0 : hdr_batch_r + 1'b1;
+  assign o_header_ren = late_valid;
+  assign o_header_raddr = hdr_ptr_r;
+  assign o_seq_ren = late_valid && late_job;
+  assign o_seq_raddr = late_first ? hdr_batch_inc : hdr_batch_r;
 
   // A seq entry is released when the next batch's first header is read, the
   // cheapest point at which its last header is known to be out.
-  assign o_ring_free    = late_valid;
-  assign o_desc_free    = late_valid && late_job && late_first && have_batch_r;
+  assign o_ring_free = late_valid;
+  assign o_desc_free = late_opens && have_batch_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      hdr_ptr_r    <= '0;
+      hdr_batch_r  <= DESC_IDX_W'(DESC_DEPTH - 1);
       have_batch_r <= 1'b0;
       out_valid_r  <= 1'b0;
     end else begin
-      if (late_valid && late_job && late_first) begin
+      if (late_valid) begin
+        hdr_ptr_r <= (hdr_ptr_r == RING_IDX_W'(OPRING_DEPTH - 1)) ? '0 : hdr_ptr_r + 1'b1;
+      end
+      if (late_opens) begin
+        hdr_batch_r  <= hdr_batch_inc;
         have_batch_r <= 1'b1;
       end
       out_valid_r <= late_valid;
@@ -238,10 +231,18 @@ module tio_coalescer_drain
   // Assertions
 `ifndef SYNTHESIS
   logic out_first_r;
+  logic [RING_IDX_W-1:0] rd_idx_r;
+  logic [TOKEN_STAGES-1:0][RING_IDX_W-1:0] tok_idx_r;
 
   always_ff @(posedge i_clk) begin
     out_first_r <= late_first;
+    rd_idx_r    <= rd_ptr_r;
+    tok_idx_r   <= {tok_idx_r[TOKEN_STAGES-2:0], bypass ? rd_ptr_r : rd_idx_r};
   end
+
+  a_header_in_step :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      late_valid |-> hdr_ptr_r == tok_idx_r[TOKEN_STAGES-1]);
 
   a_job_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_job_valid |=> !o_job_valid);

@@ -1,9 +1,9 @@
 // Shadow book with per-side batch masks.
 // Every mapped beat reads the bid and ask rows of its slot, applies its opcode
-// to its own side and writes that side back two cycles after it entered. The
-// two writes still in flight are forwarded into the modify stage, so beats on
-// one slot in consecutive cycles see each other. A fresh beat starts from an
-// empty book and writes both sides, the other one marked blank.
+// to its own side and writes that side back from the modify stage. The beat
+// one cycle ahead is forwarded from the output register, so beats on one slot
+// in consecutive cycles see each other. A fresh beat starts from an empty book
+// and writes both sides, the other one marked blank.
 module tio_shadow
   import tio_pkg::*;
 (
@@ -24,89 +24,56 @@ module tio_shadow
   typedef logic [NUM_LEVELS-1:0] row_mask_t;
 
   // Read stage
-  logic                                     rd_mapped;
-  logic         [NUM_SIDES-1:0]             ram_ren;
-  logic         [NUM_SIDES-1:0][BANK_W-1:0] ram_rdata;
-  row_mask_t                                sel_keep_nxt;
-  row_mask_t                                sel_qty_nxt;
-  row_mask_t                                sel_prev_nxt;
-  row_mask_t                                sel_next_nxt;
-  row_mask_t                                changed_nxt;
-  logic                                     near_wr_nxt;
-  logic                                     near_done_nxt;
+  logic rd_mapped;
+  row_mask_t sel_keep_nxt;
+  row_mask_t sel_qty_nxt;
+  row_mask_t sel_prev_nxt;
+  row_mask_t sel_next_nxt;
+  row_mask_t changed_nxt;
+  logic near_nxt;
 
   // Modify stage
-  logic                                     mod_valid_r;
-  event_t                                   mod_ev_r;
-  row_mask_t                                mod_sel_keep_r;
-  row_mask_t                                mod_sel_qty_r;
-  row_mask_t                                mod_sel_prev_r;
-  row_mask_t                                mod_sel_next_r;
-  row_mask_t                                mod_changed_r;
-  logic                                     mod_near_wr_r;
-  logic                                     mod_near_done_r;
-  logic                                     mod_mapped;
-  logic         [NUM_SIDES-1:0]             ram_blank;
-  row_levels_t  [NUM_SIDES-1:0]             ram_levels;
-  row_mask_t    [NUM_SIDES-1:0]             ram_mask;
-  logic         [NUM_SIDES-1:0]             wr_hit;
-  logic         [NUM_SIDES-1:0]             done_hit;
-  logic         [NUM_SIDES-1:0]             use_wr;
-  logic         [NUM_SIDES-1:0]             use_done;
-  logic         [NUM_SIDES-1:0]             use_ram;
-  row_levels_t  [NUM_SIDES-1:0]             cur_levels;
-  row_mask_t    [NUM_SIDES-1:0]             cur_mask;
-  row_levels_t                              own_levels;
-  row_mask_t                                own_mask;
-  side_levels_t                             other_levels;
-  row_mask_t                                other_mask;
-  logic                                     own_touched;
-  logic                                     other_touched;
-  row_levels_t                              new_levels;
-  row_mask_t                                new_mask;
-  row_mask_t                                new_other_mask;
+  logic mod_valid_r;
+  event_t mod_ev_r;
+  row_mask_t mod_sel_keep_r;
+  row_mask_t mod_sel_qty_r;
+  row_mask_t mod_sel_prev_r;
+  row_mask_t mod_sel_next_r;
+  row_mask_t mod_changed_r;
+  logic mod_near_r;
+  logic mod_mapped;
+  logic [NUM_SIDES-1:0][BANK_W-1:0] ram_rdata;
+  logic [NUM_SIDES-1:0] ram_blank;
+  row_levels_t [NUM_SIDES-1:0] ram_levels;
+  row_mask_t [NUM_SIDES-1:0] ram_mask;
+  logic [NUM_SIDES-1:0] out_hit;
+  logic [NUM_SIDES-1:0] use_out;
+  logic [NUM_SIDES-1:0] use_ram;
+  row_levels_t [NUM_SIDES-1:0] cur_levels;
+  row_mask_t [NUM_SIDES-1:0] cur_mask;
+  row_levels_t own_levels;
+  row_mask_t own_mask;
+  side_levels_t other_levels;
+  row_mask_t other_mask;
+  logic own_touched;
+  logic other_touched;
+  row_levels_t new_levels;
+  row_mask_t new_mask;
+  row_mask_t new_other_mask;
+  logic [NUM_SIDES-1:0] ram_wen;
+  logic [NUM_SIDES-1:0][BANK_W-1:0] ram_wdata;
 
-  // Write stage
-  logic                                     wr_valid_r;
-  event_t                                   wr_ev_r;
-  row_levels_t                              wr_levels_r;
-  row_mask_t                                wr_mask_r;
-  side_levels_t                             wr_other_levels_r;
-  row_mask_t                                wr_other_mask_r;
-  logic                                     wr_mapped;
-  logic         [NUM_SIDES-1:0]             ram_wen;
-  logic         [NUM_SIDES-1:0][BANK_W-1:0] ram_wdata;
-  side_levels_t                             wr_own_out;
+  // Output stage, also the forward source for the next beat
+  logic out_valid_r;
+  event_t out_ev_r;
+  row_levels_t out_levels_r;
+  row_mask_t out_mask_r;
+  side_levels_t out_other_levels_r;
+  row_mask_t out_other_mask_r;
+  logic out_mapped;
+  side_levels_t out_own_levels;
 
-  // Written stage, kept one more cycle for forwarding
-  logic                                     done_valid_r;
-  slot_t                                    done_slot_r;
-  side_e                                    done_side_r;
-  logic                                     done_fresh_r;
-  row_levels_t                              done_levels_r;
-  row_mask_t                                done_mask_r;
-
-  // Row banks
   assign rd_mapped = i_ev_valid && i_ev.mapped;
-
-  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_bank
-    assign ram_ren[side] = rd_mapped;
-
-    tio_ram_1r1w #(
-        .DEPTH(NUM_SLOTS),
-        .WIDTH(BANK_W)
-    ) u_bank (
-        .i_clk  (i_clk),
-        .i_ren  (ram_ren[side]),
-        .i_raddr(i_ev.slot),
-        .o_rdata(ram_rdata[side]),
-        .i_wen  (ram_wen[side]),
-        .i_waddr(wr_ev_r.slot),
-        .i_wdata(ram_wdata[side])
-    );
-
-    assign {ram_blank[side], ram_mask[side], ram_levels[side]} = ram_rdata[side];
-  end
 
   // Level selects and changed levels
   always_comb begin
@@ -143,9 +110,9 @@ module tio_shadow
     end
   end
 
-  // Same-slot beats one and two ahead
-  assign near_wr_nxt   = mod_mapped && mod_ev_r.slot == i_ev.slot;
-  assign near_done_nxt = wr_mapped && wr_ev_r.slot == i_ev.slot;
+  // The beat ahead writes in this beat's read cycle, which the banks do not
+  // resolve, so it is forwarded instead.
+  assign near_nxt = mod_mapped && mod_ev_r.slot == i_ev.slot;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -156,33 +123,44 @@ module tio_shadow
   end
 
   always_ff @(posedge i_clk) begin
-    mod_ev_r        <= i_ev;
-    mod_sel_keep_r  <= sel_keep_nxt;
-    mod_sel_qty_r   <= sel_qty_nxt;
-    mod_sel_prev_r  <= sel_prev_nxt;
-    mod_sel_next_r  <= sel_next_nxt;
-    mod_changed_r   <= changed_nxt;
-    mod_near_wr_r   <= near_wr_nxt;
-    mod_near_done_r <= near_done_nxt;
+    mod_ev_r       <= i_ev;
+    mod_sel_keep_r <= sel_keep_nxt;
+    mod_sel_qty_r  <= sel_qty_nxt;
+    mod_sel_prev_r <= sel_prev_nxt;
+    mod_sel_next_r <= sel_next_nxt;
+    mod_changed_r  <= changed_nxt;
+    mod_near_r     <= near_nxt;
   end
 
   assign mod_mapped = mod_valid_r && mod_ev_r.mapped;
 
-  // Forwarding, youngest write first
+  // Row banks
+  for (genvar side = 0; side < NUM_SIDES; side++) begin : g_bank
+    tio_ram_1r1w #(
+        .DEPTH(NUM_SLOTS),
+        .WIDTH(BANK_W)
+    ) u_bank (
+        .i_clk  (i_clk),
+        .i_ren  (rd_mapped),
+        .i_raddr(i_ev.slot),
+        .o_rdata(ram_rdata[side]),
+        .i_wen  (ram_wen[side]),
+        .i_waddr(mod_ev_r.slot),
+        .i_wdata(ram_wdata[side])
+    );
+
+    assign {ram_blank[side], ram_mask[side], ram_levels[side]} = ram_rdata[side];
+  end
+
+  // Current rows
   always_comb begin
     for (int unsigned side = 0; side < NUM_SIDES; side++) begin
-      wr_hit[side] = mod_near_wr_r && (wr_ev_r.side == side_e'(side) || wr_ev_r.fresh);
-      done_hit[side] = mod_near_done_r && (done_side_r == side_e'(side) || done_fresh_r);
-      use_wr[side] = !mod_ev_r.fresh && wr_hit[side] && wr_ev_r.side == side_e'(side);
-      use_done[side] = !mod_ev_r.fresh && !wr_hit[side] && done_hit[side]
-          && done_side_r == side_e'(side);
-      use_ram[side] = !mod_ev_r.fresh && !wr_hit[side] && !done_hit[side] && !ram_blank[side];
-
-      cur_levels[side] = ({LEVELS_W{use_wr[side]}} & wr_levels_r)
-          | ({LEVELS_W{use_done[side]}} & done_levels_r)
+      out_hit[side] = mod_near_r && (out_ev_r.side == side_e'(side) || out_ev_r.fresh);
+      use_out[side] = !mod_ev_r.fresh && out_hit[side] && out_ev_r.side == side_e'(side);
+      use_ram[side] = !mod_ev_r.fresh && !out_hit[side] && !ram_blank[side];
+      cur_levels[side] = ({LEVELS_W{use_out[side]}} & out_levels_r)
           | ({LEVELS_W{use_ram[side]}} & ram_levels[side]);
-      cur_mask[side] = ({NUM_LEVELS{use_wr[side]}} & wr_mask_r)
-          | ({NUM_LEVELS{use_done[side]}} & done_mask_r)
+      cur_mask[side] = ({NUM_LEVELS{use_out[side]}} & out_mask_r)
           | ({NUM_LEVELS{use_ram[side]}} & ram_mask[side]);
     end
   end
@@ -224,72 +202,55 @@ module tio_shadow
   assign new_mask       = ({NUM_LEVELS{own_touched}} & own_mask) | mod_changed_r;
   assign new_other_mask = {NUM_LEVELS{other_touched}} & other_mask;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      wr_valid_r <= 1'b0;
-    end else begin
-      wr_valid_r <= mod_valid_r;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    wr_ev_r           <= mod_ev_r;
-    wr_levels_r       <= new_levels;
-    wr_mask_r         <= new_mask;
-    wr_other_levels_r <= other_levels;
-    wr_other_mask_r   <= new_other_mask;
-  end
-
-  assign wr_mapped = wr_valid_r && wr_ev_r.mapped;
-
   // Write back, the other side blank after a fresh beat
   always_comb begin
     for (int unsigned side = 0; side < NUM_SIDES; side++) begin
-      ram_wen[side]   = wr_mapped && (wr_ev_r.side == side_e'(side) || wr_ev_r.fresh);
-      ram_wdata[side] = {wr_ev_r.side != side_e'(side), wr_mask_r, wr_levels_r};
+      ram_wen[side]   = mod_mapped && (mod_ev_r.side == side_e'(side) || mod_ev_r.fresh);
+      ram_wdata[side] = {mod_ev_r.side != side_e'(side), new_mask, new_levels};
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      done_valid_r <= 1'b0;
-    end else begin
-      done_valid_r <= wr_mapped;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    done_slot_r   <= wr_ev_r.slot;
-    done_side_r   <= wr_ev_r.side;
-    done_fresh_r  <= wr_ev_r.fresh;
-    done_levels_r <= wr_levels_r;
-    done_mask_r   <= wr_mask_r;
   end
 
   // Result
-  assign wr_own_out  = wr_levels_r[KERNEL_LEVELS-1:0];
-  assign o_upd_valid = wr_valid_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      out_valid_r <= 1'b0;
+    end else begin
+      out_valid_r <= mod_valid_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    out_ev_r           <= mod_ev_r;
+    out_levels_r       <= new_levels;
+    out_mask_r         <= new_mask;
+    out_other_levels_r <= other_levels;
+    out_other_mask_r   <= new_other_mask;
+  end
+
+  assign out_mapped     = out_valid_r && out_ev_r.mapped;
+  assign out_own_levels = out_levels_r[KERNEL_LEVELS-1:0];
+  assign o_upd_valid    = out_valid_r;
 
   always_comb begin
-    o_upd.ev = wr_ev_r;
-    if (wr_ev_r.side == SIDE_ASK) begin
-      o_upd.bid  = wr_other_levels_r;
-      o_upd.ask  = wr_own_out;
-      o_upd.mask = {wr_mask_r, wr_other_mask_r};
+    o_upd.ev = out_ev_r;
+    if (out_ev_r.side == SIDE_ASK) begin
+      o_upd.bid  = out_other_levels_r;
+      o_upd.ask  = out_own_levels;
+      o_upd.mask = {out_mask_r, out_other_mask_r};
     end else begin
-      o_upd.bid  = wr_own_out;
-      o_upd.ask  = wr_other_levels_r;
-      o_upd.mask = {wr_other_mask_r, wr_mask_r};
+      o_upd.bid  = out_own_levels;
+      o_upd.ask  = out_other_levels_r;
+      o_upd.mask = {out_other_mask_r, out_mask_r};
     end
   end
 
   // Assertions
 `ifndef SYNTHESIS
-  logic [NUM_SIDES-1:0] done_wrote;
+  logic [NUM_SIDES-1:0] out_wrote;
 
   always_comb begin
     for (int unsigned side = 0; side < NUM_SIDES; side++) begin
-      done_wrote[side] = done_valid_r && (done_side_r == side_e'(side) || done_fresh_r);
+      out_wrote[side] = out_mapped && (out_ev_r.side == side_e'(side) || out_ev_r.fresh);
     end
   end
 
@@ -310,12 +271,7 @@ module tio_shadow
   for (genvar side = 0; side < NUM_SIDES; side++) begin : g_fwd_check
     a_no_stale_row :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        mod_mapped && done_wrote[side] && done_slot_r == mod_ev_r.slot |-> !use_ram[side]);
-
-    a_one_source :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-        {use_wr[side], use_done[side], use_ram[side]}
-    ));
+        mod_mapped && out_wrote[side] && out_ev_r.slot == mod_ev_r.slot |-> !use_ram[side]);
   end
 
   a_levels_known :
