@@ -281,6 +281,19 @@ record. It builds and runs from the repository root::
      dv/model/tio_arb_model.c dv/model/tests/tio_model_test.c
    build/tio_model_test
 
+``dv/model/tests/tio_model_stress.c`` checks the free orderings. It emulates
+the specification cycle by cycle with jobs applied 8 to 24 cycles after their
+batch closes, random back-pressure, a starved core whose queue overflows,
+configuration and kernel writes and remaps during traffic, and feeds the model
+as the testbench would. Without a fault the model must report no error. With
+a fault argument (1 a wrong mask bit, 2 a wrong D, 3 a wrong grant, 4 drops
+from a queue of 8 and 5 records kept across a remap) it must report at least
+one::
+
+   gcc -O2 -Wall -Wextra -o build/tio_model_stress dv/model/tio_model.c \
+     dv/model/tio_arb_model.c dv/model/tests/tio_model_stress.c
+   build/tio_model_stress 1 && build/tio_model_stress 1 4
+
 Test plan
 ---------
 

@@ -111,6 +111,7 @@ typedef struct {
   uint32_t start;
   uint8_t resync;
   uint8_t maybe_pending;
+  uint8_t maybe_dropped;
   int64_t first_must;
 } record_t;
 
@@ -520,6 +521,7 @@ static void mark_possible_drop(unsigned core, uint32_t global)
     record_t *record = &m.records[core][slot];
     if (record->maybe_pending) {
       record->resync = 1;
+      record->maybe_dropped = 1;
       record->first_must = -1;
     }
   }
@@ -529,6 +531,7 @@ static void summary_marker(unsigned core, record_t *record, const item_t *marker
 {
   set_maybe_pending(core, record, 0);
   record->resync = marker->kind == ITEM_ENTER;
+  record->maybe_dropped = 0;
   record->first_must = -1;
 }
 
@@ -540,6 +543,13 @@ static void summary_job(unsigned core, record_t *record, const item_t *job, uint
   if (record->maybe_pending) {
     if (live) {
       m.conflations_high[core]++;
+    }
+
+    // A record that may have been dropped may also be queued again here,
+    // which can drop another one.
+    if (live && record->maybe_dropped && eligibility.may_sub &&
+        m.maybe_pending_count[core] >= QUEUE_DEPTH) {
+      mark_possible_drop(core, (uint32_t)(job - m.items));
     }
   } else if (eligibility.may) {
     if (live && m.maybe_pending_count[core] >= QUEUE_DEPTH) {
@@ -579,6 +589,7 @@ static void refresh_record(unsigned core, unsigned slot, uint64_t limit)
 
   set_maybe_pending(core, record, 0);
   record->resync = 0;
+  record->maybe_dropped = 0;
   record->first_must = -1;
   if (record->start < list->count && list->index[record->start] > 0) {
     mark = first_mark_after(core, list->index[record->start] - 1u);
@@ -590,6 +601,7 @@ static void refresh_record(unsigned core, unsigned slot, uint64_t limit)
     while (mark < marks->count && marks->index[mark] < global) {
       if (record->maybe_pending) {
         record->resync = 1;
+        record->maybe_dropped = 1;
         record->first_must = -1;
       }
       mark++;
@@ -1339,10 +1351,15 @@ static verdict_t judge(const beat_t *beat, unsigned slot, size_t cut)
   // Jobs and markers already applied before an earlier grant must be in it.
   if (cut + 1 < list->count && (int64_t)list->index[cut + 1] <= m.frontier) {
     const item_t *next = slot_item(slot, cut + 1);
-    used += (size_t)snprintf(verdict.reason + used, sizeof(verdict.reason) - used,
-                             "misses the later %s of slot %u (seq %llu) that an earlier beat shows applied; ",
-                             next->kind == ITEM_JOB ? "job" : "remap marker", slot,
-                             (unsigned long long)next->seq);
+    if (next->kind == ITEM_JOB) {
+      used += (size_t)snprintf(verdict.reason + used, sizeof(verdict.reason) - used,
+                               "misses the later job of slot %u (seq %llu) that an earlier beat shows applied; ",
+                               slot, (unsigned long long)next->seq);
+    } else {
+      used += (size_t)snprintf(verdict.reason + used, sizeof(verdict.reason) - used,
+                               "was discarded by the remap marker of slot %u that an earlier beat shows applied; ",
+                               slot);
+    }
   }
 
   for (size_t position = base; position < cut; position++) {
