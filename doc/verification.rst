@@ -200,8 +200,8 @@ batch closed until a grant of a beat carrying it or a later job, and at most
        freed slot reads ``VALID`` clear with its last fields or with zero.
    * - ``STATUS.INIT``
      - Set from 3 to 511 cycles after the last reset cycle and clear from 518
-       cycles on. ``SUB`` and ``RMAP`` accesses must not complete in the
-       first range.
+       cycles on. A ``SUB`` or ``RMAP`` access without ``PSLVERR`` must
+       not complete in the first range.
    * - ``UNMAPPED``, ``SPLITS``
      - Any value that the count had in the last 32 cycles.
    * - ``CREDIT`` read

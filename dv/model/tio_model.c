@@ -1231,10 +1231,6 @@ void tio_model_apb(uint64_t cycle, uint32_t write, uint32_t addr, uint32_t wdata
     tio_model_fail(cycle, "APB transfer completed during reset");
     return;
   }
-  if ((kind == REG_SUB || kind == REG_RMAP) && sweep_certain(cycle)) {
-    tio_model_fail(cycle, "SUB or RMAP access at 0x%04x completed during the reset sweep", address);
-  }
-
   // PSLVERR
   expected = 0;
   if (kind == REG_NONE) {
@@ -1269,6 +1265,11 @@ void tio_model_apb(uint64_t cycle, uint32_t write, uint32_t addr, uint32_t wdata
   }
   if (expected) {
     return;
+  }
+
+  // A refused access never reaches the memory, so only legal ones must wait.
+  if ((kind == REG_SUB || kind == REG_RMAP) && sweep_certain(cycle)) {
+    tio_model_fail(cycle, "SUB or RMAP access at 0x%04x completed during the reset sweep", address);
   }
   if (is_write) {
     apb_write(cycle, kind, index, wdata);
