@@ -239,4 +239,12 @@ module tio_ram_1r1w #(
 
   end
 
+  // Assertions
+  if (DEPTH < (1 << ADDR_W)) begin : g_range_checks
+    a_raddr_range :
+    assert property (@(posedge i_clk) i_ren |-> 32'(i_raddr) < DEPTH);
+    a_waddr_range :
+    assert property (@(posedge i_clk) i_wen |-> 32'(i_waddr) < DEPTH);
+  end
+
 endmodule

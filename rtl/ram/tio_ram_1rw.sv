@@ -157,4 +157,10 @@ module tio_ram_1rw #(
 
   end
 
+  // Assertions
+  if (DEPTH < (1 << ADDR_W)) begin : g_range_checks
+    a_addr_range :
+    assert property (@(posedge i_clk) i_en |-> 32'(i_addr) < DEPTH);
+  end
+
 endmodule
