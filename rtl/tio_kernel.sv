@@ -24,11 +24,34 @@ module tio_kernel
     output diffs_t o_d
 );
 
+  // A pre-sum of n weights needs WEIGHT_W + log2(n) bits, so the table keeps
+  // only those and sign-extends on the way out.
+  function automatic int unsigned stored_width(int unsigned k);
+    case (k)
+      0, 4, 8, 10, 13: return WEIGHT_W;
+      3: return WEIGHT_W + 2;
+      default: return WEIGHT_W + 1;
+    endcase
+  endfunction
+
+  function automatic int unsigned stored_offset(int unsigned k);
+    int unsigned offset = 0;
+    for (int unsigned i = 0; i < k; i++) begin
+      offset += stored_width(i);
+    end
+    return offset;
+  endfunction
+
+  localparam int unsigned STORED_W = stored_offset(NUM_PRESUMS);
+
   typedef logic [NUM_PRESUMS-1:0][PRESUM_W-1:0] presums_t;
+  typedef logic [STORED_W-1:0] stored_t;
 
   presums_t                 wr_presums;
-  presums_t                 table_r     [NUM_KSETS];
+  stored_t                  wr_stored;
+  stored_t                  table_r     [NUM_KSETS];
   logic     [NUM_KSETS-1:0] written_r;
+  stored_t                  job_stored;
   presums_t                 job_presums;
   logic                     core_valid;
 
@@ -37,6 +60,14 @@ module tio_kernel
       .i_weights(i_kset_wr_weights),
       .o_presums(wr_presums)
   );
+
+  for (genvar k = 0; k < NUM_PRESUMS; k++) begin : g_pack
+    localparam int unsigned OFFSET = stored_offset(k);
+    localparam int unsigned WIDTH = stored_width(k);
+
+    assign wr_stored[OFFSET+:WIDTH] = wr_presums[k][WIDTH-1:0];
+    assign job_presums[k] = PRESUM_W'($signed(job_stored[OFFSET+:WIDTH]));
+  end
 
   // Set table
   // Only the written flags are reset. A set that was never written reads as
@@ -51,11 +82,11 @@ module tio_kernel
 
   always_ff @(posedge i_clk) begin
     if (i_kset_wr_valid) begin
-      table_r[i_kset_wr_sel] <= wr_presums;
+      table_r[i_kset_wr_sel] <= wr_stored;
     end
   end
 
-  assign job_presums = written_r[i_job_kset] ? table_r[i_job_kset] : '0;
+  assign job_stored = written_r[i_job_kset] ? table_r[i_job_kset] : '0;
 
   // Factorized kernel
   tio_kernel_core u_core (
@@ -74,6 +105,17 @@ module tio_kernel
 `ifndef SYNTHESIS
   if (KERNEL_LATENCY != 6) begin : g_bad_latency
     $error("tio_kernel: the core has six stages, KERNEL_LATENCY differs");
+  end
+
+  for (genvar k = 0; k < NUM_PRESUMS; k++) begin : g_fits
+    logic [PRESUM_W-1:0] unpacked;
+
+    assign unpacked = PRESUM_W'($signed(wr_stored[stored_offset(k)+:stored_width(k)]));
+
+    a_presum_fits :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        i_kset_wr_valid |-> unpacked == wr_presums[k])
+    else $error("tio_kernel: pre-sum %0d does not fit its table field", k);
   end
 
   a_job_spacing :

@@ -1,9 +1,10 @@
 // Signed multiplier with two pipeline stages.
 // The multiplier operand is recoded to radix-4 Booth digits, and the partial
-// products go through a carry-save tree of full adders down to two rows in the
-// first stage. The second stage adds the two rows. The product is formed
-// modulo 2^P_W, so a caller that needs fewer bits than A_W + B_W saves the
-// upper columns.
+// products go through a carry-save tree of full adders down to two rows. The
+// first stage also adds the lower half of the two rows, so only the upper
+// half is carried over in carry-save form, and the second stage adds it. The
+// product is formed modulo 2^P_W, so a caller that needs fewer bits than
+// A_W + B_W saves the upper columns.
 module tio_mult #(
     parameter int unsigned A_W = 24,
     parameter int unsigned B_W = 14,
@@ -18,6 +19,8 @@ module tio_mult #(
   localparam int unsigned DIGITS = (B_W + 1) / 2;
   localparam int unsigned PP_W = A_W + 1;
   localparam int unsigned ROWS = DIGITS + 1;
+  localparam int unsigned LOW_W = P_W / 2;
+  localparam int unsigned HIGH_W = P_W - LOW_W;
 
   // Rows left after each carry-save level
   function automatic int unsigned rows_after(int unsigned level);
@@ -59,10 +62,14 @@ module tio_mult #(
   logic [DIGITS-1:0] digit_two;
   logic [DIGITS-1:0] digit_neg;
   // Split per level, or the linter reports the tree as a combinational loop
-  logic [   P_W-1:0] tree      [LEVELS+1][ROWS]  /* verilator split_var */;
+  logic [   P_W-1:0] tree          [LEVELS+1][ROWS]  /* verilator split_var */;
   logic [   P_W-1:0] neg_row;
-  logic [   P_W-1:0] sum_r;
-  logic [   P_W-1:0] carry_r;
+  logic [ LOW_W-1:0] low_nxt;
+  logic              low_carry_nxt;
+  logic [ LOW_W-1:0] low_r;
+  logic              low_carry_r;
+  logic [HIGH_W-1:0] high_sum_r;
+  logic [HIGH_W-1:0] high_carry_r;
 
   // Booth recoding
   assign b_ext = {{(2 * DIGITS - B_W) {i_b[B_W-1]}}, i_b, 1'b0};
@@ -133,15 +140,20 @@ module tio_mult #(
     end
   end
 
-  // Stage 1
+  // Stage 1, lower half added
+  assign {low_carry_nxt, low_nxt} = (LOW_W + 1)'(tree[LEVELS][0][LOW_W-1:0])
+      + (LOW_W + 1)'(tree[LEVELS][1][LOW_W-1:0]);
+
   always_ff @(posedge i_clk) begin
-    sum_r   <= tree[LEVELS][0];
-    carry_r <= tree[LEVELS][1];
+    low_r        <= low_nxt;
+    low_carry_r  <= low_carry_nxt;
+    high_sum_r   <= tree[LEVELS][0][P_W-1:LOW_W];
+    high_carry_r <= tree[LEVELS][1][P_W-1:LOW_W];
   end
 
-  // Stage 2
+  // Stage 2, upper half
   always_ff @(posedge i_clk) begin
-    o_p <= sum_r + carry_r;
+    o_p <= {high_sum_r + high_carry_r + HIGH_W'(low_carry_r), low_r};
   end
 
 `ifndef SYNTHESIS
