@@ -16,7 +16,8 @@ include tools/tools.mk
 list_files  = $(filter-out -% +%,$(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
 RTL_FILES   := $(call list_files,$(RTL_LIST))
 MODEL_FILES := $(call list_files,$(MODEL_LIST))
-MISSING     := $(filter-out $(wildcard $(RTL_FILES) $(MODEL_FILES)),$(RTL_FILES) $(MODEL_FILES))
+NEEDED      := $(RTL_LIST) $(MODEL_LIST) $(RTL_FILES) $(MODEL_FILES)
+MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
 .PHONY: all sources lint elab test synth mutants clean
 
