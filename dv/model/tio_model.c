@@ -175,6 +175,8 @@ static struct {
   int settling;
   int have_job;
   uint64_t last_job_cycle;
+  uint64_t last_cycle;
+  uint64_t last_config_cycle;
   uint64_t settle_until;
   unsigned apply_id;
   forward_t forward[NUM_INSTR];
@@ -858,6 +860,7 @@ void tio_model_event(uint64_t cycle, uint32_t w3, uint32_t w2, uint32_t w1, uint
   const forward_t *entry;
 
   ensure_init();
+  m.last_cycle = cycle;
   if (sweep_certain(cycle) || cycle <= m.reset_cycle) {
     tio_model_fail(cycle, "event accepted during reset or the reset sweep (reset ended in cycle %llu)",
                    (unsigned long long)m.reset_cycle);
@@ -1183,20 +1186,24 @@ static void apb_write(uint64_t cycle, enum reg_kind kind, unsigned index, uint32
       m.kw4 = wdata & KW_ONE_FIELDS;
       break;
     case REG_KCMD:
+      m.last_config_cycle = cycle;
       m.kcmd = wdata & 7u;
       history_set(&m.weights[m.kcmd], cycle, pack_weights(m.kw01, m.kw23, m.kw4));
       loosen_bounds(cycle, 0xFFu);
       break;
     case REG_INTEREST:
+      m.last_config_cycle = cycle;
       history_set(&m.interest[index], cycle, wdata);
       loosen_bounds(cycle, 1u << index);
       break;
     case REG_CFG:
+      m.last_config_cycle = cycle;
       history_set(&m.cfg[index], cycle, wdata & CFG_FIELDS);
       tio_arb_set_prio(cycle, index, (wdata >> 4) & 3u);
       loosen_bounds(cycle, 1u << index);
       break;
     case REG_THRESHOLD:
+      m.last_config_cycle = cycle;
       history_set(&m.threshold[index], cycle, wdata);
       loosen_bounds(cycle, 1u << index);
       break;
@@ -1205,6 +1212,7 @@ static void apb_write(uint64_t cycle, enum reg_kind kind, unsigned index, uint32
       break;
     case REG_SUB: {
       uint32_t old = (uint32_t)history_now(&m.sub[index]);
+      m.last_config_cycle = cycle;
       history_set(&m.sub[index], cycle, wdata & 0xFFu);
       loosen_bounds(cycle, (old ^ wdata) & 0xFFu);
       break;
@@ -1226,6 +1234,7 @@ void tio_model_apb(uint64_t cycle, uint32_t write, uint32_t addr, uint32_t wdata
   const char *why = "";
 
   ensure_init();
+  m.last_cycle = cycle;
   slverr &= 1u;
   if (cycle <= m.reset_cycle) {
     tio_model_fail(cycle, "APB transfer completed during reset");
@@ -1488,6 +1497,7 @@ void tio_model_beat(uint64_t cycle, uint32_t dest, uint32_t w3, uint32_t w2, uin
   verdict_t first_verdict;
 
   ensure_init();
+  m.last_cycle = cycle;
   tio_model_count_check();
 
   beat.core = dest & 7u;
@@ -1570,6 +1580,7 @@ void tio_model_arb(uint64_t cycle, uint32_t staged, uint32_t credit, uint32_t gr
   int granted;
 
   ensure_init();
+  m.last_cycle = cycle;
   m.arb_seen = 1;
   granted = tio_arb_cycle(cycle, staged, credit, grant, room);
   if (granted < 0) {
@@ -1585,13 +1596,21 @@ void tio_model_arb(uint64_t cycle, uint32_t staged, uint32_t credit, uint32_t gr
 }
 
 // End of test
+// A record judged owed when its job closed is judged again if a later
+// write may have changed what the job saw, so that a drain loop cannot wait
+// for a beat the block is allowed to skip.
 static unsigned records_owed(void)
 {
   unsigned owed = 0;
 
   for (unsigned core = 0; core < TIO_NUM_CORES; core++) {
     for (unsigned slot = 0; slot < NUM_SLOTS; slot++) {
-      owed += m.records[core][slot].first_must >= 0;
+      record_t *record = &m.records[core][slot];
+      if (record->first_must >= 0 &&
+          slot_item(slot, (size_t)record->first_must)->close_cycle <= m.last_config_cycle + 1) {
+        refresh_record(core, slot, m.last_cycle);
+      }
+      owed += record->first_must >= 0;
     }
   }
   return owed;
@@ -1602,6 +1621,7 @@ void tio_model_final(uint64_t cycle, uint32_t drained)
   unsigned records = 0;
 
   ensure_init();
+  m.last_cycle = cycle;
   tio_arb_final(cycle);
   if (drained & 1u) {
     if (m.grant_count != 0) {
