@@ -69,7 +69,13 @@ Ingress to shadow and coalescer (``event_t``)
    kernel set and fresh bit. A beat with ``mapped`` clear carries no book
    change. It closes a batch (``last``), carries remap markers, or both.
    Events for unmapped instruments without ``last`` are dropped in the
-   ingress. Markers apply ahead of the beat they ride on.
+   ingress. Markers apply ahead of the beat they ride on. They ride on the
+   first beat after the boundary, or on a later one when the remap engine has
+   not yet read the instrument's forward word, but always ahead of any beat on
+   the entered or left slot. Several marker-only beats can arrive between two
+   batches, and a marker can arrive after mapped beats of the open batch. The
+   coalescer applies every marker in stream order, before the jobs of the
+   batch in which it arrives.
 
 Shadow to coalescer (``upd_t``)
    Every beat comes out exactly two cycles after it went in, with the slot's
