@@ -1,10 +1,4 @@
 // Transaction model of Tioga-OBT, called from the testbench through DPI-C
-//
-// The model replays the event stream exactly (maps, books, batches, jobs) but
-// cannot know when the block applies each job to the per-core records, so it
-// keeps every job of a slot since each core's last delivered record and
-// checks a beat against the record that a grant at some point of that
-// history would have taken.
 
 #include <stdarg.h>
 #include <stdio.h>
@@ -191,7 +185,6 @@ static struct {
   int batch_open;
   uint64_t batch_open_cycle;
   uint64_t last_event_seq;
-  uint64_t last_event_cycle;
   unsigned touched_count;
   uint16_t touched[BATCH_SLOTS];
   uint8_t touched_flag[NUM_SLOTS];
@@ -890,7 +883,6 @@ void tio_model_event(uint64_t cycle, uint32_t w3, uint32_t w2, uint32_t w1, uint
     apply_event(slot, opcode, side, level, qty);
   }
   m.last_event_seq = seq;
-  m.last_event_cycle = cycle;
 
   if (last & 1u) {
     close_batch(seq, cycle);

@@ -1,8 +1,4 @@
-// Reference model imports
-//
-// Every call samples the ports at one rising edge of i_clk. Within a cycle
-// the testbench calls them in this order: reset, event, apb, beat, arb. It
-// calls final once at the end of the test.
+// Reference model imports, called within a cycle in the order reset, event, apb, beat, arb
 
 `ifndef TIO_MODEL_DPI_SVH
 `define TIO_MODEL_DPI_SVH

@@ -1,10 +1,4 @@
-// Random stress of the reference model against a cycle-level emulation of the
-// interface specification, with job timing the model cannot see
-//
-// Usage: tio_model_stress SEED [FAULT]. FAULT 1 corrupts one beat's mask, 2
-// its D, 3 makes one grant pick the wrong core, 4 drops from a queue of 8
-// records and 5 keeps queued records across remap markers. The run passes
-// when the model reports no error without a fault, and at least one with it.
+// Random stress of the reference model against an emulation of the specification
 
 #include <stdint.h>
 #include <stdio.h>
@@ -689,6 +683,9 @@ static void clock_edge(int quiet, unsigned ready_percent)
   now++;
 }
 
+// Arguments are a seed and an optional fault: 1 flips a mask bit, 2 changes
+// a D, 3 grants the wrong core, 4 drops from a queue of 8 records and 5 keeps
+// queued records across remap markers. A faulty run must be caught.
 int main(int argc, char **argv)
 {
   unsigned seed = argc > 1 ? (unsigned)atoi(argv[1]) : 1;
