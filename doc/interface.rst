@@ -173,7 +173,8 @@ carries:
 A batch that touches more than 64 slots is split. The slots touched before the
 65th form a batch of their own whose sequence number is that of the last event
 before the event that touched the 65th slot, the split is counted in
-``SPLITS``, and the 65th slot starts the next batch. A batch in which no event
+``SPLITS``, and the 65th slot starts the next batch. A split is not a batch
+boundary for map calls. A batch in which no event
 is mapped produces no job.
 
 Depth kernel
@@ -230,7 +231,7 @@ Every job is applied to every core, in job order, as follows.
 When a record becomes pending in a core whose queue already holds 32 records,
 the oldest record of the queue (never the staged one) is dropped first. The
 dropped slot's record state becomes an accumulated mask of all ones with the
-resync flag set, not pending, and the core's ``DROPS`` counter increments.
+resync flag set, the conflated flag clear, not pending, and the core's ``DROPS`` counter increments.
 
 The record state of every slot carries the kernel outputs, instrument and
 sequence number of the slot's latest job, shared by all cores.
@@ -316,8 +317,8 @@ the first batch boundary after its accepting write, which is at once if no
 batch is open (after reset, or when the last accepted event closed its batch),
 or else at the closing event of the open batch. Events accepted after the
 boundary see the new mapping. ``MAP_BUSY`` stays set until the call has applied
-and the map memories are written, a bounded number of cycles when the stream
-is between batches. Software loads maps before traffic by writing a call and
+and the map memories are written, which takes at most 16 cycles when the
+stream is idle. Software loads maps before traffic by writing a call and
 polling ``MAP_BUSY`` before the next.
 
 .. list-table::
@@ -458,7 +459,8 @@ read as zero and are ignored on write.
      - ``RMAP`` (s = 0 to 511)
      - RO
      - Reverse map of slot s: [11:0] ``INSTR``, [18:16] ``KSET``, [31]
-       ``VALID``
+       ``VALID``. ``INSTR`` and ``KSET`` have no meaning while ``VALID`` is
+       clear.
 
 Register accesses complete without wait states, except ``SUB`` and ``RMAP``,
 which take a few cycles because they reach a memory. Every register and
@@ -467,7 +469,8 @@ counter reads zero after reset except ``ID`` and ``STATUS``.
 An access gets ``PSLVERR`` and has no side effect when its address is not in
 the table, is not word-aligned or writes a read-only register, when a write has
 ``PSTRB`` other than 0xF, when a ``CFG`` write gives ``J`` above 4, and when a
-``MAP_CMD`` write finds ``MAP_BUSY`` set.
+``MAP_CMD`` write finds ``MAP_BUSY`` set. Such an access completes at once,
+also during the reset sweep.
 
 Register sequences
 ~~~~~~~~~~~~~~~~~~
