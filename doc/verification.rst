@@ -46,8 +46,10 @@ The tests live in ``tio_tb_test_pkg``, one class per test, and ``+TEST=<name>``
 selects one. A test ends by giving every core 2,048 credits and waiting until
 the model owes no beat. It then reports the end to the model and prints
 ``TEST PASSED`` only when the model found no error, the testbench found none,
-and both the model's check count and the number of delivered beats reach the
-test's minimum. Any other ending prints ``ERROR`` and stops with a fatal
+and both the number of model checks made since the first event and the number
+of delivered beats reach the test's minimum. Checks made before the first
+event are left out because the ``STATUS`` polls of the reset sweep alone give
+several hundred. Any other ending prints ``ERROR`` and stops with a fatal
 error.
 
 Tests also check a few values that follow directly from their stimulus, such
@@ -347,7 +349,7 @@ batch, so that each batch gives exactly one beat.
        Depth kernel).
    * - ``random_1core``
      - 36 instruments on four random kernel sets, 30 of them subscribed with a
-       random interest mask, ``J``, priority and threshold. 2,000 random
+       random interest mask, ``J``, priority and threshold. 6,000 random
        events in batches of 1 to 24, 5% for unmapped instruments, random
        ignored bits, random gaps or full rate per batch, random back-pressure
        and credit written in small amounts while traffic runs.

@@ -153,18 +153,19 @@ module tb;
 
     tio_model_final(cycle_count, 1);
     model_errors = tio_model_errors();
-    model_checks = tio_model_checks();
-    $display("%s: %0d beats, %0d model checks, %0d model errors, %0d testbench errors, %0d cycles",
+    model_checks = tio_model_checks() - checks_before_traffic;
+    $display("%s: %0d beats, %0d model checks since the first event, %0d model errors, %0d testbench errors, %0d cycles",
              name, beats.size(), model_checks, model_errors, sv_errors, cycle_count);
     if (model_errors == 0 && sv_errors == 0 && model_checks >= test.min_checks &&
         beats.size() >= test.min_beats) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("ERROR %s failed: %0d model errors, %0d testbench errors, %0d of %0d checks, %0d of %0d beats",
+               name, model_errors, sv_errors, model_checks, test.min_checks, beats.size(),
+               test.min_beats);
+      $fatal(1, "ERROR test failed");
     end
-    $display("ERROR %s failed: %0d model errors, %0d testbench errors, %0d of %0d checks, %0d of %0d beats",
-             name, model_errors, sv_errors, model_checks, test.min_checks, beats.size(),
-             test.min_beats);
-    $fatal(1, "ERROR test failed");
   end
 
   // Port assertions

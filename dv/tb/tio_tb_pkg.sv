@@ -23,6 +23,8 @@ package tio_tb_pkg;
   longint unsigned event_count;
   int unsigned     sv_errors;
   bit              watch_tready;
+  bit              traffic_started;
+  int unsigned     checks_before_traffic;
 
   function automatic void fail(input string message);
     sv_errors++;
@@ -441,6 +443,11 @@ package tio_tb_pkg;
       input int          gap = -1,
       input bit          junk = 1'b0
     );
+      // Model checks of the setup (mostly STATUS polls) are not counted
+      if (!traffic_started) begin
+        traffic_started       = 1'b1;
+        checks_before_traffic = tio_model_checks();
+      end
       seq += 1;
       events.push(event_data(opcode, side, level, qty, instr, seq, junk), last, gap);
       return seq;

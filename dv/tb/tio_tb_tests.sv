@@ -135,7 +135,7 @@ package tio_tb_test_pkg;
   // One instrument, one core, one beat
   class test_smoke extends test_base;
     function new();
-      super.new("smoke", 1, 1, 20_000);
+      super.new("smoke", 1, 2, 20_000);
     endfunction
 
     virtual task body();
@@ -161,7 +161,7 @@ package tio_tb_test_pkg;
     localparam int unsigned INSTR = 1234;
 
     function new();
-      super.new("opcodes", 25, 25, 60_000);
+      super.new("opcodes", 25, 50, 60_000);
     endfunction
 
     virtual task body();
@@ -206,7 +206,7 @@ package tio_tb_test_pkg;
     localparam int unsigned INSTR = 2000;
 
     function new();
-      super.new("insert0_update15", 25, 25, 80_000);
+      super.new("insert0_update15", 25, 50, 80_000);
     endfunction
 
     virtual task body();
@@ -268,7 +268,7 @@ package tio_tb_test_pkg;
     bit          lasts[$];
 
     function new();
-      super.new("back_to_back", 12, 12, 100_000);
+      super.new("back_to_back", 12, 24, 100_000);
     endfunction
 
     function automatic void add(
@@ -398,7 +398,7 @@ package tio_tb_test_pkg;
     int unsigned instrs[NUM_MAPPED];
 
     function new();
-      super.new("multi_slot", 40, 40, 200_000);
+      super.new("multi_slot", 40, 80, 200_000);
     endfunction
 
     function automatic int unsigned slot_of(input int unsigned index);
@@ -581,7 +581,7 @@ package tio_tb_test_pkg;
     int unsigned ask[NUM_CASES][KERNEL_LEVELS];
 
     function new();
-      super.new("kernel_sets", 60, 60, 150_000);
+      super.new("kernel_sets", 60, 120, 150_000);
     endfunction
 
     function automatic void set_weights(
@@ -735,12 +735,12 @@ package tio_tb_test_pkg;
   // Random traffic on a few dozen instruments with gaps and back-pressure
   class test_random_1core extends test_base;
     localparam int unsigned NUM_MAPPED = 36;
-    localparam int unsigned NUM_EVENTS = 2000;
+    localparam int unsigned NUM_EVENTS = 6000;
 
     bit traffic_done;
 
     function new();
-      super.new("random_1core", 20, 20, 1_000_000);
+      super.new("random_1core", 50, 100, 1_000_000);
     endfunction
 
     task automatic credit_loop();
@@ -843,7 +843,7 @@ package tio_tb_test_pkg;
     localparam int unsigned MAX_TRIES = 40;
 
     function new();
-      super.new("latency", 2 * SAMPLES, 2 * SAMPLES, 60_000);
+      super.new("latency", 2 * SAMPLES, 4 * SAMPLES, 60_000);
     endfunction
 
     virtual task body();
@@ -913,7 +913,7 @@ package tio_tb_test_pkg;
   // Events of unmapped instruments are dropped, but a closing one still closes
   class test_unmapped extends test_base;
     function new();
-      super.new("unmapped", 6, 6, 60_000);
+      super.new("unmapped", 6, 12, 60_000);
     endfunction
 
     virtual task body();
@@ -997,7 +997,7 @@ package tio_tb_test_pkg;
     int unsigned errors_seen;
 
     function new();
-      super.new("apb_errors", 1, 60, 60_000);
+      super.new("apb_errors", 1, 2, 60_000);
     endfunction
 
     task automatic expect_error(
