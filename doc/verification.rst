@@ -367,7 +367,8 @@ batch, so that each batch gives exactly one beat.
      - Which batches give beats and their sequence numbers, ``UNMAPPED``,
        ``RMAP``.
    * - ``apb_errors``
-     - Every ``PSLVERR`` case of the interface specification (section
+     - A ``STATUS`` read in the first cycle out of reset, then every
+       ``PSLVERR`` case of the interface specification (section
        Registers): a map call during the reset sweep and while a call waits
        for an open batch, undefined and unaligned addresses, read-only
        registers, partial strobes and ``J`` above 4.

@@ -145,9 +145,9 @@ module tb;
     repeat (RESET_CYCLES) begin
       @(posedge clk);
     end
+    // The body starts in the first cycle out of reset, so that its first
+    // access lands there
     rst_n <= 1'b1;
-    @(posedge clk);
-
     test.body();
     test_env.drain();
 
