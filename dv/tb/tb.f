@@ -2,6 +2,7 @@
 +incdir+dv/tb
 -f rtl/tio_obt.f
 -f rtl/ram/models.f
+dv/tb/tio_tb_ctl_if.sv
 dv/tb/tio_tb_apb_if.sv
 dv/tb/tio_tb_axis_if.sv
 dv/tb/tio_tb_pkg.sv

@@ -18,9 +18,12 @@ module tb;
   logic [NUM_CORES-1:0] arb_grant;
   logic                 arb_room;
 
+  tio_tb_ctl_if ctl (.i_clk(clk));
   tio_tb_apb_if apb (.i_clk(clk));
   tio_tb_axis_if event_axis (.i_clk(clk));
   tio_tb_axis_if beat_axis (.i_clk(clk));
+
+  assign rst_n = ctl.rst_n;
 
   // Clock, 390.625 MHz
   initial begin
@@ -128,7 +131,6 @@ module tb;
     int unsigned     model_errors;
     int unsigned     model_checks;
 
-    rst_n       = 1'b0;
     cycle_limit = 0;
     if (!$value$plusargs("TEST=%s", name)) begin
       $fatal(1, "ERROR no test named, use +TEST=<name>");
@@ -138,7 +140,7 @@ module tb;
       $fatal(1, "ERROR unknown test %s", name);
     end
     cycle_limit = test.limit;
-    test_env    = new(apb, event_axis, beat_axis);
+    test_env    = new(ctl, apb, event_axis, beat_axis);
     test.e      = test_env;
     test_env.start();
 
@@ -147,7 +149,7 @@ module tb;
     end
     // The body starts in the first cycle out of reset, so that its first
     // access lands there
-    rst_n <= 1'b1;
+    ctl.rst_n <= 1'b1;
     test.body();
     test_env.drain();
 

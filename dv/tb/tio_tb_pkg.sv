@@ -306,6 +306,7 @@ package tio_tb_pkg;
     virtual tio_tb_axis_if vif;
     stream_item_t          items[$];
     bit                    busy;
+    bit                    abort;
     int unsigned           gap_percent;
     int unsigned           gap_max;
 
@@ -349,6 +350,7 @@ package tio_tb_pkg;
       vif.tdest <= '0;
       forever begin
         if (items.size() == 0) begin
+          abort = 1'b0;
           drive_idle();
         end else begin
           item = items.pop_front();
@@ -357,16 +359,24 @@ package tio_tb_pkg;
             drive_idle();
           end
 
-          vif.tvalid <= 1'b1;
-          vif.tdata  <= item.data;
-          vif.tlast  <= item.last;
-          do begin
-            @(posedge vif.i_clk);
-          end while (vif.tready !== 1'b1);
+          if (!abort) begin
+            vif.tvalid <= 1'b1;
+            vif.tdata  <= item.data;
+            vif.tlast  <= item.last;
+            do begin
+              @(posedge vif.i_clk);
+            end while (vif.tready !== 1'b1 && !abort);
+          end
           busy = 1'b0;
         end
       end
     endtask
+
+    // Drops every queued event and the one on the port, for a reset
+    function automatic void flush();
+      items.delete();
+      abort = 1'b1;
+    endfunction
 
     task automatic wait_idle();
       while (items.size() != 0 || busy) begin
@@ -399,6 +409,7 @@ package tio_tb_pkg;
     event_driver     events;
     beat_sink        sink;
     virtual tio_tb_axis_if clock_vif;
+    virtual tio_tb_ctl_if  ctl_vif;
     longint unsigned seq;
 
     // Cycles from a closing handshake until its records are known to the
@@ -406,6 +417,7 @@ package tio_tb_pkg;
     localparam int unsigned SETTLE_CYCLES = 40;
 
     function new(
+      input virtual tio_tb_ctl_if  ctl_vif,
       input virtual tio_tb_apb_if  apb_vif,
       input virtual tio_tb_axis_if event_vif,
       input virtual tio_tb_axis_if beat_vif
@@ -414,11 +426,13 @@ package tio_tb_pkg;
       events    = new(event_vif);
       sink      = new(beat_vif);
       clock_vif = event_vif;
+      this.ctl_vif = ctl_vif;
       // Start below 2^32 so that the sequence numbers cross a word boundary
       seq       = 64'hFFFF_FF00;
     endfunction
 
     task automatic start();
+      ctl_vif.rst_n <= 1'b0;
       apb.start();
       fork
         events.run();
@@ -452,6 +466,15 @@ package tio_tb_pkg;
       events.push(event_data(opcode, side, level, qty, instr, seq, junk), last, gap);
       return seq;
     endfunction
+
+    // Holds reset for the given cycles and returns in the first cycle out of
+    // it. The caller must not have an APB transfer in flight.
+    task automatic reset(input int unsigned count);
+      events.flush();
+      ctl_vif.rst_n <= 1'b0;
+      cycles(count);
+      ctl_vif.rst_n <= 1'b1;
+    endtask
 
     task automatic wait_owed();
       while (tio_model_beats_owed() != 0) begin

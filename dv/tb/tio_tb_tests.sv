@@ -1140,6 +1140,98 @@ package tio_tb_test_pkg;
     endtask
   endclass
 
+  // Reset in mid-traffic and in the middle of the sweep
+  class test_reset_traffic extends test_base;
+    localparam int unsigned NUM_MAPPED = 12;
+
+    function new();
+      super.new("reset_traffic", 10, 20, 200_000);
+    endfunction
+
+    task automatic setup(input int unsigned first_instr);
+      e.apb.kernel(0, 3, -1, 2, 0, 1);
+      for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+        e.apb.map(first_instr + index, 20 + index, 0);
+        e.apb.subscribe(0, 20 + index, ALL_LEVELS, 0, 0, 0);
+      end
+    endtask
+
+    function automatic void traffic(
+      input int unsigned first_instr,
+      input int unsigned count
+    );
+      for (int unsigned index = 0; index < count; index++) begin
+        void'(send(opcode_e'($urandom_range(3, 0)), side_e'($urandom_range(1, 0)),
+                   $urandom_range(15, 0), $urandom_range(QTY_MAX, 0),
+                   first_instr + $urandom_range(NUM_MAPPED - 1, 0),
+                   index == count - 1 || $urandom_range(3, 0) == 0));
+      end
+    endfunction
+
+    // Registers read zero after a reset, and STATUS shows the sweep
+    task automatic check_after_reset(input string what);
+      logic [APB_DATA_W-1:0] value;
+
+      e.apb.read_ok(REG_ID, value);
+      if (value !== ID_VALUE) begin
+        fail($sformatf("%s: ID reads 0x%08h", what, value));
+      end
+      e.apb.read_ok(REG_STATUS, value);
+      if (value[1:0] !== 2'b11) begin
+        fail($sformatf("%s: STATUS reads 0x%08h", what, value));
+      end
+      foreach (reset_zero[index]) begin
+        e.apb.read_ok(reset_zero[index], value);
+        if (value !== '0) begin
+          fail($sformatf("%s: 0x%04h reads 0x%08h after reset", what, reset_zero[index], value));
+        end
+      end
+    endtask
+
+    logic [APB_ADDR_W-1:0] reset_zero[$];
+
+    virtual task body();
+      int unsigned mark;
+      int unsigned reset_beats;
+
+      reset_zero = '{REG_ERROR, REG_UNMAPPED, REG_SPLITS, REG_MAP_CMD, REG_KW01, REG_KCMD,
+                     kset_reg(0, 0), core_reg(0, CORE_INTEREST), core_reg(0, CORE_CFG),
+                     core_reg(0, CORE_THRESHOLD), core_reg(0, CORE_CREDIT),
+                     core_reg(0, CORE_DROPS), core_reg(0, CORE_CONFLATIONS)};
+
+      // Records queued behind little credit when the reset comes
+      setup(100);
+      e.apb.credit(0, 6);
+      e.events.gap_percent = 30;
+      e.events.gap_max     = 3;
+      e.sink.ready_percent = 70;
+      traffic(100, 400);
+      e.cycles(250);
+      e.reset(8);
+      mark = beats.size();
+      check_after_reset("reset in traffic");
+
+      // A reset in the middle of the sweep
+      e.cycles(100);
+      e.reset(3);
+      check_after_reset("reset in the sweep");
+      e.cycles(600);
+      reset_beats = beats.size() - mark;
+      if (reset_beats != 0) begin
+        fail($sformatf("%0d beats after the resets, before any new event", reset_beats));
+      end
+
+      // The block works again with a new mapping
+      setup(200);
+      e.apb.credit(0, 4096);
+      traffic(200, 400);
+      e.settle();
+      if (beats.size() - mark < min_beats) begin
+        fail($sformatf("%0d beats after the resets", beats.size() - mark));
+      end
+    endtask
+  endclass
+
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
     test_opcodes          opcodes;
@@ -1151,6 +1243,7 @@ package tio_tb_test_pkg;
     test_latency          latency;
     test_unmapped         unmapped;
     test_apb_errors       apb_errors;
+    test_reset_traffic    reset_traffic;
 
     case (name)
       "smoke": begin
@@ -1192,6 +1285,10 @@ package tio_tb_test_pkg;
       "apb_errors": begin
         apb_errors = new();
         return apb_errors;
+      end
+      "reset_traffic": begin
+        reset_traffic = new();
+        return reset_traffic;
       end
       default: return null;
     endcase
