@@ -381,15 +381,15 @@ batch, so that each batch gives exactly one beat.
        back-pressure, then a reset while events and records are in flight, a
        second reset in the middle of the sweep, and new maps and traffic.
      - An access in the first cycle out of each reset, ``ID``, ``STATUS`` and
-       every other register reading its reset value, and no beat between the
-       resets and the first new event.
+       thirteen other registers at their reset values, and no beat between
+       the resets and the first new event.
 
 ``smoke`` is also run with the block's registers and memories starting at
 random values.
 
-A reset drops the events queued in the driver. For one or two cycles the
-driver can still hold ``i_s_tvalid`` high while ``i_rst_n`` is low, which the
-block must not accept.
+A reset drops the events queued in the driver. For one cycle the driver can
+still hold ``i_s_tvalid`` high while ``i_rst_n`` is low, which the block must
+not accept.
 
 Not covered yet: more than one core (arbitration, priorities and aging,
 credit overflow), remapping while events flow, configuration writes during
