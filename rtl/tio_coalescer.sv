@@ -2,8 +2,8 @@
 // Each beat is looked up in the dirty list of the open batch, which gives the
 // sides already touched for the shadow and the slot's operand ring entry.
 // Every mapped event rewrites its slot's entry in full when its shadow result
-// arrives, so a closed batch leaves one final entry per slot in first-touch
-// order. Closing or splitting a batch hands its entries to the drain.
+// arrives, and every beat rewrites the batch's seq and markers, so a closed
+// batch leaves its final state in first-touch order for the drain.
 module tio_coalescer
   import tio_pkg::*;
 (
@@ -37,7 +37,8 @@ module tio_coalescer
   localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH + 1);
   localparam int unsigned SIDE_LEVELS_W = KERNEL_LEVELS * QTY_W;
   localparam int unsigned OPERAND_W = 2 + KSET_W + 2 * SIDE_LEVELS_W;
-  localparam int unsigned HEADER_W = $bits(marker_t) + SLOT_W + INSTR_W + MASK_W;
+  localparam int unsigned HEADER_W = SLOT_W + INSTR_W + MASK_W;
+  localparam int unsigned BATCH_W = $bits(marker_t) + SEQ_W;
   localparam int unsigned RING_FREE_MIN = OPRING_DEPTH - INGRESS_HEADROOM;
   localparam int unsigned DESC_FREE_MIN = DESC_DEPTH - INGRESS_HEADROOM - 1;
 
@@ -78,11 +79,12 @@ module tio_coalescer
   logic                                     close_dummy;
   logic                                     entry_first;
   logic    [ RING_IDX_W-1:0]                entry_idx;
-  logic                                     mark_pending;
+  marker_t                                  mark_cur;
+  marker_t                                  mark_new;
   logic    [  NUM_SIDES-1:0]                touched_r;
 
   // Open batch
-  logic                                     mark_pending_r;
+  marker_t                                  mark_open_r;
   logic    [ RING_IDX_W-1:0]                open_first_r;
   logic    [ RING_IDX_W-1:0]                open_first_nxt;
   logic    [ RING_IDX_W-1:0]                alloc_ptr_r;
@@ -115,15 +117,9 @@ module tio_coalescer
   logic                                     p2_job_r;
   logic                                     p2_first_r;
   logic    [ RING_IDX_W-1:0]                p2_idx_r;
-  logic                                     p2_split_r;
   logic                                     p2_ready_valid_r;
   logic    [ RING_IDX_W-1:0]                p2_ready_ptr_r;
   logic                                     p2_bypass_ok_r;
-
-  // Markers at the ring write
-  marker_t                                  mark_open_r;
-  marker_t                                  mark_cur;
-  marker_t                                  entry_mark;
 
   // Memories
   logic                                     operand_ren;
@@ -134,9 +130,10 @@ module tio_coalescer
   logic    [ RING_IDX_W-1:0]                header_raddr;
   logic    [   HEADER_W-1:0]                header_rdata;
   logic    [   HEADER_W-1:0]                header_wdata;
+  logic    [    BATCH_W-1:0]                batch_wdata;
   logic                                     seq_ren;
   logic    [ DESC_IDX_W-1:0]                seq_raddr;
-  seq_t                                     seq_rdata;
+  logic    [    BATCH_W-1:0]                seq_rdata;
 
   // Occupancy
   logic                                     ring_free;
@@ -201,16 +198,21 @@ module tio_coalescer
     end
   end
 
-  assign o_touched    = touched_r;
+  assign o_touched = touched_r;
 
-  // The open batch carries markers
-  assign mark_pending = ev_has_mark || mark_pending_r;
+  // Markers of the open batch
+  //
+  // Markers go ahead of every job of the batch whose beat carries them, on
+  // whichever beat they arrive. A splitting beat starts a new batch, so the
+  // markers gathered so far stay with the batch being split off.
+  assign mark_cur  = ev_has_mark ? i_ev.marker : mark_open_r;
+  assign mark_new  = split ? (ev_has_mark ? i_ev.marker : '0) : mark_cur;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      mark_pending_r <= 1'b0;
+      mark_open_r <= '0;
     end else if (i_ev_valid) begin
-      mark_pending_r <= mark_pending && !ev_last && !split;
+      mark_open_r <= ev_last ? '0 : mark_new;
     end
   end
 
@@ -222,9 +224,10 @@ module tio_coalescer
   // Batch release
   //
   // A batch without a mapped event that still carries markers takes one ring
-  // entry of its own with no job, which keeps the markers in drain order.
+  // entry with no job, so that the drain meets its markers in order.
   assign close_jobs = ev_last && count_after != '0;
-  assign close_dummy = ev_last && count_after == '0 && mark_pending;
+  assign close_dummy = ev_last && count_after == '0
+      && (mark_new.enter_valid || mark_new.leave_valid);
   assign ring_alloc = new_slot || close_dummy;
   assign alloc_ptr_nxt = ring_alloc ? alloc_ptr_inc : alloc_ptr_r;
   assign ready_valid = split || close_jobs || close_dummy;
@@ -250,20 +253,22 @@ module tio_coalescer
     end
   end
 
-  // Batch sequence numbers
+  // Batch seq and markers
   //
-  // Every beat writes its seq into the open batch's entry, so the entry ends
-  // with the closing beat's seq, and a split batch keeps the seq of the beat
-  // before the split because the splitting beat writes the next entry.
-  assign seq_waddr  = split ? desc_inc(open_desc_r) : open_desc_r;
-  assign desc_alloc = 2'(split) + 2'(close_jobs);
+  // Every beat writes its seq and the batch's markers into the open batch's
+  // entry, so the entry ends with the closing beat's seq. A split batch keeps
+  // the seq of the beat before the split, because the splitting beat writes
+  // the next entry.
+  assign seq_waddr   = split ? desc_inc(open_desc_r) : open_desc_r;
+  assign batch_wdata = {mark_new, i_ev.seq};
+  assign desc_alloc  = 2'(split) + 2'(close_jobs || close_dummy);
 
   always_comb begin
     open_desc_nxt = open_desc_r;
     if (split) begin
       open_desc_nxt = desc_inc(open_desc_nxt);
     end
-    if (close_jobs) begin
+    if (close_jobs || close_dummy) begin
       open_desc_nxt = desc_inc(open_desc_nxt);
     end
   end
@@ -292,7 +297,6 @@ module tio_coalescer
       p2_valid_r       <= 1'b0;
       p2_mapped_r      <= 1'b0;
       p2_write_r       <= 1'b0;
-      p2_split_r       <= 1'b0;
       p2_ready_valid_r <= 1'b0;
       p2_bypass_ok_r   <= 1'b0;
     end else begin
@@ -305,7 +309,6 @@ module tio_coalescer
       p2_valid_r       <= p1_valid_r;
       p2_mapped_r      <= p1_mapped_r;
       p2_write_r       <= p1_write_r;
-      p2_split_r       <= p1_split_r;
       p2_ready_valid_r <= p1_ready_valid_r;
       p2_bypass_ok_r   <= p1_bypass_ok_r;
     end
@@ -313,7 +316,7 @@ module tio_coalescer
 
   always_ff @(posedge i_clk) begin
     p1_job_r       <= ev_mapped;
-    p1_first_r     <= ev_mapped && entry_first;
+    p1_first_r     <= !ev_mapped || entry_first;
     p1_idx_r       <= ev_mapped ? entry_idx : alloc_ptr_r;
     p1_ready_ptr_r <= ready_ptr;
     p2_job_r       <= p1_job_r;
@@ -322,26 +325,9 @@ module tio_coalescer
     p2_ready_ptr_r <= p1_ready_ptr_r;
   end
 
-  // Markers of the open batch
-  //
-  // They are kept here, in step with the ring writes, and go on the batch's
-  // first entry with every rewrite of it. The first entry after a split opens
-  // a batch without markers.
-  assign mark_cur = (i_upd.ev.marker.enter_valid || i_upd.ev.marker.leave_valid)
-      ? i_upd.ev.marker : mark_open_r;
-  assign entry_mark = ((p2_first_r && !p2_split_r) || !p2_job_r) ? mark_cur : '0;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      mark_open_r <= '0;
-    end else if (p2_valid_r) begin
-      mark_open_r <= (i_upd.ev.last || p2_split_r) ? '0 : mark_cur;
-    end
-  end
-
   // Operand and header rings, batch seq queue
   assign operand_wdata = {p2_job_r, p2_first_r, i_upd.ev.kset, i_upd.bid, i_upd.ask};
-  assign header_wdata  = {entry_mark, i_upd.ev.slot, i_upd.ev.instr, i_upd.mask};
+  assign header_wdata  = {i_upd.ev.slot, i_upd.ev.instr, i_upd.mask};
 
   tio_ram_1r1w #(
       .DEPTH(OPRING_DEPTH),
@@ -371,7 +357,7 @@ module tio_coalescer
 
   tio_ram_1r1w #(
       .DEPTH(DESC_DEPTH),
-      .WIDTH(SEQ_W)
+      .WIDTH(BATCH_W)
   ) u_seq_queue (
       .i_clk  (i_clk),
       .i_ren  (seq_ren),
@@ -379,11 +365,17 @@ module tio_coalescer
       .o_rdata(seq_rdata),
       .i_wen  (i_ev_valid),
       .i_waddr(seq_waddr),
-      .i_wdata(i_ev.seq)
+      .i_wdata(batch_wdata)
   );
 
   // Drain
-  tio_coalescer_drain u_drain (
+  tio_coalescer_drain #(
+      .RING_IDX_W(RING_IDX_W),
+      .DESC_IDX_W(DESC_IDX_W),
+      .OPERAND_W (OPERAND_W),
+      .HEADER_W  (HEADER_W),
+      .BATCH_W   (BATCH_W)
+  ) u_drain (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_ready_valid  (p2_ready_valid_r),
@@ -462,9 +454,9 @@ module tio_coalescer
   a_desc_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_free |-> desc_used_r != '0);
 
-  a_mark_opens_batch :
+  a_one_mark_per_batch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_has_mark |-> list_count_r == '0 && !mark_pending_r);
+      ev_has_mark |-> !mark_open_r.enter_valid && !mark_open_r.leave_valid);
 
   a_upd_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

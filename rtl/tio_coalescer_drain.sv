@@ -2,15 +2,16 @@
 // Walks the closed part of the operand ring in order and starts one job at most
 // every two cycles. A short token per entry follows the kernel latency, and the
 // header side, which walks the ring in the same order, reads the entry's
-// header, markers and batch seq in time for the kernel result. An idle drain
-// takes a one-slot batch straight from the shadow.
+// header and its batch's seq and markers in time for the kernel result. An
+// idle drain takes a one-slot batch straight from the shadow.
 module tio_coalescer_drain
   import tio_pkg::*;
 #(
     parameter int unsigned RING_IDX_W = OPRING_PTR_W,
     parameter int unsigned DESC_IDX_W = $clog2(DESC_DEPTH),
-    parameter int unsigned OPERAND_W  = 2 + KSET_W + 2 * KERNEL_LEVELS * QTY_W,
-    parameter int unsigned HEADER_W   = $bits(marker_t) + SLOT_W + INSTR_W + MASK_W
+    parameter int unsigned OPERAND_W = 2 + KSET_W + 2 * KERNEL_LEVELS * QTY_W,
+    parameter int unsigned HEADER_W = SLOT_W + INSTR_W + MASK_W,
+    parameter int unsigned BATCH_W = $bits(marker_t) + SEQ_W
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
@@ -30,7 +31,7 @@ module tio_coalescer_drain
   input  logic         [  HEADER_W-1:0] i_header_rdata,
   output logic                          o_seq_ren,
   output logic         [DESC_IDX_W-1:0] o_seq_raddr,
-  input  seq_t                          i_seq_rdata,
+  input  logic         [   BATCH_W-1:0] i_seq_rdata,
   output logic                          o_ring_free,
   output logic                          o_desc_free,
   output logic                          o_job_valid,
@@ -88,10 +89,12 @@ module tio_coalescer_drain
   logic have_batch_r;
   logic out_valid_r;
   logic out_job_r;
-  marker_t hd_mark;
+  logic out_first_r;
   slot_t hd_slot;
   instr_t hd_instr;
   mask_t hd_mask;
+  marker_t batch_mark;
+  seq_t batch_seq;
 
   assign {op_job, op_first, op_kset, op_bid, op_ask} = i_operand_rdata;
 
@@ -178,16 +181,16 @@ module tio_coalescer_drain
   // Header reads, one cycle before the kernel result
   //
   // Tokens arrive in ring order, so the header side keeps its own ring pointer
-  // and counts batches by their first job entry. The batch index starts one
+  // and counts batches by their first entry. The batch index starts one
   // before zero, so the first batch after reset reads seq entry zero.
   assign late_valid = tok_valid_r[TOKEN_STAGES-1];
   assign late_job = tok_job_r[TOKEN_STAGES-1];
   assign late_first = tok_first_r[TOKEN_STAGES-1];
-  assign late_opens = late_valid && late_job && late_first;
+  assign late_opens = late_valid && late_first;
   assign hdr_batch_inc = (hdr_batch_r == DESC_IDX_W'(DESC_DEPTH - 1)) ? '0 : hdr_batch_r + 1'b1;
   assign o_header_ren = late_valid;
   assign o_header_raddr = hdr_ptr_r;
-  assign o_seq_ren = late_valid && late_job;
+  assign o_seq_ren = late_valid;
   assign o_seq_raddr = late_first ? hdr_batch_inc : hdr_batch_r;
 
   // A seq entry is released when the next batch's first header is read, the
@@ -214,30 +217,31 @@ module tio_coalescer_drain
   end
 
   always_ff @(posedge i_clk) begin
-    out_job_r <= late_job;
+    out_job_r   <= late_job;
+    out_first_r <= late_first;
   end
 
   // Header and markers
-  assign {hd_mark, hd_slot, hd_instr, hd_mask} = i_header_rdata;
+  assign {hd_slot, hd_instr, hd_mask} = i_header_rdata;
+  assign {batch_mark, batch_seq} = i_seq_rdata;
 
   assign o_hdr_valid = out_valid_r && out_job_r;
   assign o_hdr.slot = hd_slot;
   assign o_hdr.instr = hd_instr;
-  assign o_hdr.seq = i_seq_rdata;
+  assign o_hdr.seq = batch_seq;
   assign o_hdr.mask = hd_mask;
-  assign o_mark_valid = out_valid_r && (hd_mark.enter_valid || hd_mark.leave_valid);
-  assign o_mark = hd_mark;
+  assign o_mark_valid = out_valid_r && out_first_r
+      && (batch_mark.enter_valid || batch_mark.leave_valid);
+  assign o_mark = batch_mark;
 
   // Assertions
 `ifndef SYNTHESIS
-  logic out_first_r;
   logic [RING_IDX_W-1:0] rd_idx_r;
   logic [TOKEN_STAGES-1:0][RING_IDX_W-1:0] tok_idx_r;
 
   always_ff @(posedge i_clk) begin
-    out_first_r <= late_first;
-    rd_idx_r    <= rd_ptr_r;
-    tok_idx_r   <= {tok_idx_r[TOKEN_STAGES-2:0], bypass ? rd_ptr_r : rd_idx_r};
+    rd_idx_r  <= rd_ptr_r;
+    tok_idx_r <= {tok_idx_r[TOKEN_STAGES-2:0], bypass ? rd_ptr_r : rd_idx_r};
   end
 
   a_header_in_step :
@@ -256,15 +260,15 @@ module tio_coalescer_drain
       o_job_valid, KERNEL_LATENCY
   ));
 
-  // Markers sit on the first entry of their batch, so a header that shares
-  // their cycle is the first of the batch they precede.
-  a_mark_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mark_valid && o_hdr_valid |-> out_first_r);
+  // A marker goes out with the first entry of its batch, so every header of
+  // an earlier batch is already out and a header beside it is the batch's
+  // first. An entry without a job exists only for markers.
+  a_mark_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |-> out_first_r);
 
-  a_mark_entry :
+  a_markers_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_mark_valid |-> out_first_r || !out_job_r);
+      out_valid_r && !out_job_r |-> o_mark_valid);
 
   a_read_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> pending);
