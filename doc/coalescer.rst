@@ -1,0 +1,307 @@
+Coalescer
+=========
+
+The coalescer (``tio_coalescer``) folds the beats of a batch into one entry
+per touched slot and hands closed batches to the drain
+(``tio_coalescer_drain``), which starts one slot job at most every two cycles
+towards the kernel and presents the job's header and any remap markers when
+the kernel result appears. The rules for batches, splits, sequence numbers
+and markers are in the Tioga-OBT interface specification, sections Batches
+and jobs and Remapping. This page explains how the unit keeps up with one
+event per cycle without searching a memory.
+
+Dirty list
+----------
+
+The open batch keeps a list of up to 64 slots in first-touch order, in flops.
+Each entry holds the slot number and the sides that the batch has touched on
+it, and ``list_count_r`` says how many entries are in use. A beat is looked
+up in the cycle in which it enters, by comparing its slot with all 64 entries
+at once. The hit gives the entry's position and its sides.
+
+The sides are registered into ``o_touched`` and reach the shadow in the
+cycle after the beat entered, which is the shadow's modify stage. They tell
+the shadow whether to start a side's batch mask from zero. The list is
+updated at the end of the lookup cycle, so the next beat already sees it.
+
+For example, a batch of three events on slot 41 bid, slot 7 ask and slot 41
+ask gives a list of (41, bid) and (7, ask) after two beats. The third beat
+hits position 0 with ``o_touched`` = bid, and the entry becomes (41, bid and
+ask).
+
+At the closing beat the count returns to zero. Entries beyond the count are
+ignored by the compare, so nothing else is cleared.
+
+Rings
+-----
+
+Each listed slot owns one entry in a 160-entry ring, allocated on first touch
+at ``alloc_ptr_r``. The entries of one batch are consecutive, so a hit at
+position p uses entry ``open_first_r`` + p (modulo 160). Every mapped beat
+writes its slot's entry in full when its shadow result arrives, two cycles
+after the lookup, so the last beat of the batch on a slot leaves that slot's
+final levels and masks in the entry.
+
+The entry is split over two memories with the same index, because the drain
+reads the two halves at different times:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Words x bits
+     - Contents
+     - Read
+   * - Operand ring
+     - 160 x 365
+     - job and first flags, kernel set, levels 0 to 8 of both sides
+     - when the job starts
+   * - Header ring
+     - 160 x 53
+     - slot, instrument, mask
+     - one cycle before the header
+   * - Batch queue
+     - 160 x 68
+     - markers and seq of a batch
+     - one cycle before each header
+
+The first flag marks the entry at position 0, which opens its batch in ring
+order. The job flag is clear only on the entry of a batch that carries
+markers but has no mapped event (see Markers).
+
+Batch seq
+~~~~~~~~~
+
+The batch queue entry of the open batch is ``open_desc_r``. Every beat, mapped
+or not, writes its own seq and the batch's markers into that entry, so it
+ends up with the seq of the closing beat. The entry moves on when a batch
+with entries closes or splits. A batch in which no event was mapped and that
+carries no markers takes nothing, and its entry is simply reused.
+
+Closing and splitting
+~~~~~~~~~~~~~~~~~~~~~
+
+At a closing beat the batch's entries up to ``alloc_ptr_r`` are handed to the
+drain through a ready pointer, at the cycle of the closing beat's ring write.
+
+A mapped beat on a new slot when the list already holds 64 slots splits the
+batch. The 64 listed slots are handed over as a batch of their own, the
+split is counted in ``o_split_count``, and the beat opens a new list at
+position 0. The splitting beat writes its seq into the next batch queue
+entry, so the split batch keeps the seq of the beat before it. If the
+splitting beat also closes, both batches are handed over at once.
+
+Markers
+~~~~~~~
+
+Markers apply ahead of every job of the batch whose beat carries them, on
+whichever beat of the batch they arrive. They are held in ``mark_open_r``
+until the batch closes and go into the batch queue with every beat. A
+splitting beat that carries markers gives them to the new batch, and markers
+that came earlier stay with the batch being split off. A batch carries at
+most one set of markers, because a map call only applies at a batch boundary.
+
+A batch with markers but no mapped event still needs a place in ring order,
+so at its close it takes one ring entry with the job flag clear and one batch
+queue entry. The drain treats it as a batch with no jobs.
+
+Pipeline
+--------
+
+A beat enters in cycle t, which is cycle 2 of the latency budget.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - t
+     - List lookup and update, ring entry chosen, batch queue write, split
+       and close decided
+   * - t+1
+     - ``o_touched`` to the shadow
+   * - t+2
+     - Shadow result on ``i_upd``, operand and header ring write, ready
+       pointer moved, bypass job
+   * - t+8
+     - Header of a bypassed job
+
+Drain
+-----
+
+The drain keeps a read pointer ``rd_ptr_r`` into the ring and the ready
+pointer ``ready_r``. While they differ it reads the operand ring, one entry
+per read, and a job entry starts a job in the cycle after its read. A read is
+issued only in a cycle in which no job starts, which spaces jobs at least two
+cycles apart and lets them follow each other every two cycles while entries
+are waiting.
+
+An entry without a job would cost a cycle this way. The coalescer therefore
+passes the position of such an entry to the drain as a hint (one is kept at a
+time), and the drain may read a hinted entry in the cycle of a job, which puts
+the markers into the gap between two jobs.
+
+Header timeline
+~~~~~~~~~~~~~~~
+
+Each entry read leaves a three-bit token (valid, job, first) in a five-stage
+delay. The header side walks the ring in the same order with its own pointer
+``hdr_ptr_r`` and counts batches by their first entry in ``hdr_batch_r``. In
+the cycle before the header is due it reads the header ring at its pointer
+and the batch queue at its batch, and in the next cycle, exactly
+``KERNEL_LATENCY`` cycles after the job, it presents ``o_hdr``. The markers
+of a batch are presented with its first entry, so they come after every
+header of the batches before it. When a marker and a header share a cycle,
+the marker applies first (Tioga-OBT design, section Streams between units).
+
+Ring entries are freed as the header side reads them. A batch queue entry is
+freed when the first entry of the following batch is read, because only then
+is it certain that the batch's last header has been read.
+
+Bypass
+~~~~~~
+
+An idle drain takes the job of a one-slot batch straight from the shadow
+result, in the cycle of the ring write (cycle 4 of the latency budget). The
+batch must close on a mapped beat on its only slot without splitting, so the
+shadow result is the slot's final state. The drain is idle when it has no
+ready entry, has no read data in this cycle and started no job in the
+previous cycle. The bypass moves both pointers past the entry and sends a
+token like any other job, so the header side does not see the difference.
+
+Flow control
+------------
+
+The coalescer never stalls its inputs. ``o_space_ok`` tells the ingress that
+both the ring and the batch queue have more than ``INGRESS_HEADROOM`` free
+entries, counting the open batch's queue entry as used. Ring entries are
+counted from allocation to the header read, batch queue entries from the
+close to the read of the next batch's first entry. The allocations of a
+cycle reach the counts one cycle late, so the register is set from the
+counts, the late allocations and one more ring entry and two more queue
+entries for the beat of the current cycle. The flag is therefore up to two
+entries more careful than the bare rule.
+
+As an example of a legal stream at full rate, take a batch that lists 64
+slots in its first 64 events and closes after 192, then a batch of 64 events
+on 64 new slots, a batch of 192 events on 64 new slots and then batches of
+128 events on 64 new slots. It peaks at 131 ring entries in use, and
+``o_space_ok`` stays high.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_ev_valid``, ``i_ev``
+     - in
+     - Beat from the ingress (``event_t``)
+   * - ``o_touched``
+     - out
+     - Sides of the beat's slot touched by the open batch before it, in the
+       cycle after the beat
+   * - ``i_upd_valid``, ``i_upd``
+     - in
+     - Shadow result, two cycles after the beat
+   * - ``o_space_ok``
+     - out
+     - Ring and batch queue have room for the events in flight
+   * - ``o_job_valid``, ``o_job_kset``, ``o_job_bid``, ``o_job_ask``
+     - out
+     - Job pulse with kernel set and levels 0 to 8 of both sides
+   * - ``o_hdr_valid``, ``o_hdr``
+     - out
+     - Header of the job ``KERNEL_LATENCY`` cycles earlier
+   * - ``o_mark_valid``, ``o_mark``
+     - out
+     - Remap markers, ahead of a header in the same cycle
+   * - ``o_split_count``
+     - out
+     - Batches split at the 65th slot, wrapping at 2^32
+
+Registers
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Reset
+     - Meaning
+   * - ``list_slot_r``, ``list_sides_r``
+     - 64 x 11
+     - none
+     - Dirty list entries
+   * - ``list_count_r``
+     - 7
+     - 0
+     - Entries in use
+   * - ``alloc_ptr_r``, ``open_first_r``
+     - 8 each
+     - 0
+     - Next free ring entry, first entry of the open batch
+   * - ``open_desc_r``
+     - 8
+     - 0
+     - Batch queue entry of the open batch
+   * - ``mark_open_r``
+     - 20
+     - 0
+     - Markers of the open batch
+   * - ``p1_*``, ``p2_*``
+     - 24, 23
+     - valid bits 0
+     - Ring write, ready pointer and bypass of the beat, aligned with
+       ``i_upd``
+   * - ``ring_used_r``, ``desc_used_r``
+     - 8 each
+     - 0
+     - Entries in use
+   * - ``split_count_r``
+     - 32
+     - 0
+     - Split counter
+   * - ``rd_ptr_r``, ``ready_r``
+     - 8 each
+     - 0
+     - Drain read pointer, end of the closed entries
+   * - ``hint_valid_r``, ``hint_idx_r``
+     - 1, 8
+     - 0, none
+     - Position of an entry without a job
+   * - ``tok_*_r``
+     - 3 x 5
+     - valid bits 0
+     - Tokens on the header timeline
+   * - ``hdr_ptr_r``, ``hdr_batch_r``
+     - 8 each
+     - 0, 159
+     - Header side ring pointer and batch
+
+Assertions
+----------
+
+The coalescer checks that the list never holds more than 64 slots and never
+lists a slot twice, that the ring and the batch queue neither overflow nor
+underflow, that a batch gets at most one set of markers and that the shadow
+result arrives in step with its own copy of the beat. The drain checks the
+job spacing, that every job has its header exactly ``KERNEL_LATENCY`` cycles
+later and every header a job, that markers come with the first entry of their
+batch, that reads only touch closed entries, that a bypass takes exactly the
+entry being closed, and that the header side's pointer matches the entry the
+token came from.
+
+Size and timing
+---------------
+
+Synthesis of the unit alone on ASAP7 at the slow corner gives 4,872 standard
+cells (920 flops) beside 21 register-file macros. The same unit with a
+two-entry list gives 1,522 cells, so the 64-entry list with its compare and
+write enables costs about 3,350 cells, some 52 per entry. The worst path runs from the beat through the list compare into
+the ring pointers and meets 2.56 ns with about 0.4 ns to spare, with the
+block's input delay of 0.5 ns on the unit's ports.
