@@ -66,8 +66,8 @@ reads the two halves at different times:
      - one cycle before each header
 
 The first flag marks the entry at position 0, which opens its batch in ring
-order. The job flag is clear only on the entry of a batch that carries
-markers but has no mapped event (see Markers).
+order. The job flag is clear only on an entry that holds markers alone (see
+Markers).
 
 Batch seq
 ~~~~~~~~~
@@ -75,8 +75,9 @@ Batch seq
 The batch queue entry of the open batch is ``open_desc_r``. Every beat, mapped
 or not, writes its own seq and the batch's markers into that entry, so it
 ends up with the seq of the closing beat. The entry moves on when a batch
-with entries closes or splits. A batch in which no event was mapped and that
-carries no markers takes nothing, and its entry is simply reused.
+with entries closes or splits, or when markers take an entry of their own. A
+batch in which no event was mapped takes nothing, and its entry is simply
+reused.
 
 Closing and splitting
 ~~~~~~~~~~~~~~~~~~~~~
@@ -95,15 +96,20 @@ Markers
 ~~~~~~~
 
 Markers apply ahead of every job of the batch whose beat carries them, on
-whichever beat of the batch they arrive. They are held in ``mark_open_r``
-until the batch closes and go into the batch queue with every beat. A
-splitting beat that carries markers gives them to the new batch, and markers
-that came earlier stay with the batch being split off. A batch carries at
-most one set of markers, because a map call only applies at a batch boundary.
+whichever beat of the batch they arrive. There are two cases.
 
-A batch with markers but no mapped event still needs a place in ring order,
-so at its close it takes one ring entry with the job flag clear and one batch
-queue entry. The drain treats it as a batch with no jobs.
+Markers on a beat without an event (``mapped`` clear) while the list is still
+empty take a ring entry with the job flag clear and a batch queue entry of
+their own, at once. They are handed to the drain immediately, ahead of any
+entry of the batch that follows. Map calls loaded between batches send one
+such beat each, so several of them can arrive before the next event.
+
+Markers that arrive once the batch has an entry, or on its first mapped
+beat, are held in ``mark_open_r`` and go into the batch queue with every
+beat, so they come out with the batch's first entry. A map call applies only
+at a batch boundary and the next call waits for it, so there is at most one
+such set per batch. A splitting beat that carries markers gives them to the
+new batch, and markers that came earlier stay with the batch being split off.
 
 Pipeline
 --------
@@ -288,7 +294,7 @@ Assertions
 
 The coalescer checks that the list never holds more than 64 slots and never
 lists a slot twice, that the ring and the batch queue neither overflow nor
-underflow, that a batch gets at most one set of markers and that the shadow
+underflow, that a batch holds at most one set of markers and that the shadow
 result arrives in step with its own copy of the beat. The drain checks the
 job spacing, that every job has its header exactly ``KERNEL_LATENCY`` cycles
 later and every header a job, that markers come with the first entry of their
@@ -299,9 +305,9 @@ token came from.
 Size and timing
 ---------------
 
-Synthesis of the unit alone on ASAP7 at the slow corner gives 4,872 standard
+Synthesis of the unit alone on ASAP7 at the slow corner gives 4,874 standard
 cells (920 flops) beside 21 register-file macros. The same unit with a
-two-entry list gives 1,522 cells, so the 64-entry list with its compare and
+two-entry list gave 1,522 cells, so the 64-entry list with its compare and
 write enables costs about 3,350 cells, some 52 per entry. The worst path runs from the beat through the list compare into
-the ring pointers and meets 2.56 ns with about 0.4 ns to spare, with the
+the batch queue pointer and meets 2.56 ns with about 0.3 ns to spare, with the
 block's input delay of 0.5 ns on the unit's ports.

@@ -76,7 +76,7 @@ module tio_coalescer
   logic                                     new_slot;
   logic                                     split;
   logic                                     close_jobs;
-  logic                                     close_dummy;
+  logic                                     mark_entry;
   logic                                     entry_first;
   logic    [ RING_IDX_W-1:0]                entry_idx;
   marker_t                                  mark_cur;
@@ -198,15 +198,20 @@ module tio_coalescer
     end
   end
 
-  assign o_touched = touched_r;
+  assign o_touched  = touched_r;
 
-  // Markers of the open batch
+  // Markers
   //
   // Markers go ahead of every job of the batch whose beat carries them, on
-  // whichever beat they arrive. A splitting beat starts a new batch, so the
-  // markers gathered so far stay with the batch being split off.
-  assign mark_cur  = ev_has_mark ? i_ev.marker : mark_open_r;
-  assign mark_new  = split ? (ev_has_mark ? i_ev.marker : '0) : mark_cur;
+  // whichever beat they arrive. Markers on a beat without an event, while the
+  // list is still empty, get a ring entry of their own at once, because map
+  // calls between batches can send several of them before the next event. A
+  // later set is kept for the open batch and written with its seq. A
+  // splitting beat starts a new batch, so the markers gathered so far stay
+  // with the batch being split off.
+  assign mark_entry = ev_has_mark && !ev_mapped && list_count_r == '0;
+  assign mark_cur   = (ev_has_mark && !mark_entry) ? i_ev.marker : mark_open_r;
+  assign mark_new   = split ? (ev_has_mark ? i_ev.marker : '0) : mark_cur;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -222,21 +227,16 @@ module tio_coalescer
   assign entry_first = hit ? hit_pos == '0 : list_base == '0;
 
   // Batch release
-  //
-  // A batch without a mapped event that still carries markers takes one ring
-  // entry with no job, so that the drain meets its markers in order.
   assign close_jobs = ev_last && count_after != '0;
-  assign close_dummy = ev_last && count_after == '0
-      && (mark_new.enter_valid || mark_new.leave_valid);
-  assign ring_alloc = new_slot || close_dummy;
+  assign ring_alloc = new_slot || mark_entry;
   assign alloc_ptr_nxt = ring_alloc ? alloc_ptr_inc : alloc_ptr_r;
-  assign ready_valid = split || close_jobs || close_dummy;
-  assign ready_ptr = ev_last ? alloc_ptr_nxt : alloc_ptr_r;
+  assign ready_valid = split || close_jobs || mark_entry;
+  assign ready_ptr = (ev_last || mark_entry) ? alloc_ptr_nxt : alloc_ptr_r;
   assign bypass_ok = close_jobs && ev_mapped && !split && count_after == LIST_CNT_W'(1);
 
   always_comb begin
     open_first_nxt = open_first_r;
-    if (ev_last) begin
+    if (ev_last || mark_entry) begin
       open_first_nxt = alloc_ptr_nxt;
     end else if (split) begin
       open_first_nxt = alloc_ptr_r;
@@ -260,15 +260,15 @@ module tio_coalescer
   // the seq of the beat before the split, because the splitting beat writes
   // the next entry.
   assign seq_waddr   = split ? desc_inc(open_desc_r) : open_desc_r;
-  assign batch_wdata = {mark_new, i_ev.seq};
-  assign desc_alloc  = 2'(split) + 2'(close_jobs || close_dummy);
+  assign batch_wdata = {mark_entry ? i_ev.marker : mark_new, i_ev.seq};
+  assign desc_alloc  = 2'(split) + 2'(close_jobs || mark_entry);
 
   always_comb begin
     open_desc_nxt = open_desc_r;
     if (split) begin
       open_desc_nxt = desc_inc(open_desc_nxt);
     end
-    if (close_jobs || close_dummy) begin
+    if (close_jobs || mark_entry) begin
       open_desc_nxt = desc_inc(open_desc_nxt);
     end
   end
@@ -302,7 +302,7 @@ module tio_coalescer
     end else begin
       p1_valid_r       <= i_ev_valid;
       p1_mapped_r      <= ev_mapped;
-      p1_write_r       <= ev_mapped || close_dummy;
+      p1_write_r       <= ev_mapped || mark_entry;
       p1_split_r       <= split;
       p1_ready_valid_r <= ready_valid;
       p1_bypass_ok_r   <= bypass_ok;
@@ -456,7 +456,7 @@ module tio_coalescer
 
   a_one_mark_per_batch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ev_has_mark |-> !mark_open_r.enter_valid && !mark_open_r.leave_valid);
+      ev_has_mark && !mark_entry |-> !mark_open_r.enter_valid && !mark_open_r.leave_valid);
 
   a_upd_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
