@@ -74,8 +74,10 @@ Ingress to shadow and coalescer (``event_t``)
    not yet read the instrument's forward word, but always ahead of any beat on
    the entered or left slot. Several marker-only beats can arrive between two
    batches, and a marker can arrive after mapped beats of the open batch. The
-   coalescer applies every marker in stream order, before the jobs of the
-   batch in which it arrives.
+   coalescer applies every marker ahead of every job of the batch whose beat
+   carries it. A beat with markers and ``mapped`` clear, sent before any
+   mapped event of the batch, is a marker set of its own, and several may
+   arrive in a row. Any other beat carries at most one marker set per batch.
 
 Shadow to coalescer (``upd_t``)
    Every beat comes out exactly two cycles after it went in, with the slot's

@@ -171,8 +171,8 @@ carries:
   whether or not that event's instrument is mapped.
 
 A batch that touches more than 64 slots is split. The slots touched before the
-65th form a batch of their own whose sequence number is that of the last event
-before the event that touched the 65th slot, the split is counted in
+65th form a batch of their own whose sequence number is that of the last
+mapped event before the event that touched the 65th slot, the split is counted in
 ``SPLITS``, and the 65th slot starts the next batch. A split is not a batch
 boundary for map calls. A batch in which no event
 is mapped produces no job.
