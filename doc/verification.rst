@@ -338,6 +338,8 @@ batch, so that each batch gives exactly one beat.
      - 70 instruments. A 20-slot batch with repeats held back by missing
        credit, a 3-slot batch with credit, a 64-slot batch, a 65-slot batch
        and a 66-slot batch whose second part touches a slot of the first.
+       Last, a 64-slot batch while ``i_m_tready`` is held low, which overflows
+       the queue, and a batch over the same slots after it.
      - First-touch order of the beats, beats plus ``DROPS`` equal the jobs,
        the sequence number of each part of a split batch, ``SPLITS``.
    * - ``kernel_sets``

@@ -563,6 +563,28 @@ package tio_tb_test_pkg;
       if (splits != splits_before + 2) begin
         fail($sformatf("66 slots: SPLITS is %0d, expected %0d", splits, splits_before + 2));
       end
+
+      // Sixty-four slots into a stalled stream overflow the queue. The next
+      // batch then finds the dropped slots in resync.
+      e.sink.ready_percent = 0;
+      order.delete();
+      for (int unsigned index = 0; index < 64; index++) begin
+        order.push_back(index);
+      end
+      shuffle(order);
+      read_counter(core_reg(0, CORE_DROPS), drops);
+      mark = beats.size();
+      send_touches(order, seqs);
+      e.events.wait_idle();
+      e.cycles(4 * env::SETTLE_CYCLES);
+      e.sink.ready_percent = 100;
+      e.settle();
+      check_jobs(mark, drops, 64, "64 slots, stalled");
+      $display("64 slots, stalled: %0d beats", beats.size() - mark);
+      shuffle(order);
+      send_touches(order, seqs);
+      e.settle();
+
       if (beats.size() < 40) begin
         fail("multi_slot: too few beats");
       end
