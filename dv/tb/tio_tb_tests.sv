@@ -1166,6 +1166,8 @@ package tio_tb_test_pkg;
   class test_reset_traffic extends test_base;
     localparam int unsigned NUM_MAPPED = 12;
 
+    logic [APB_ADDR_W-1:0] reset_zero[$];
+
     function new();
       super.new("reset_traffic", 10, 20, 200_000);
     endfunction
@@ -1209,8 +1211,6 @@ package tio_tb_test_pkg;
         end
       end
     endtask
-
-    logic [APB_ADDR_W-1:0] reset_zero[$];
 
     virtual task body();
       int unsigned mark;
