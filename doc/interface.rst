@@ -288,7 +288,10 @@ Arbitration and credits
 A core requests when it has a staged record and its credit count is not zero.
 In a cycle in which ``o_arb_room`` is set and at least one core requests, the
 arbiter grants exactly one core, and that core's credit count decreases by one.
-Beats leave in grant order.
+Granted beats pass through an output buffer of four beats and leave in
+grant order. A grant needs a free place in that buffer for every beat granted
+and not yet in it, so ``o_arb_room`` is clear while the buffer and the beats
+in flight fill it.
 
 Each core has an effective priority, the smaller of 3 and ``PRIO`` plus the
 number of whole 64-cycle periods that the core has waited. A core's wait count
