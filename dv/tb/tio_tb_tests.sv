@@ -1254,6 +1254,8 @@ package tio_tb_test_pkg;
     endtask
   endclass
 
+  `include "tio_tb_tests_cores.svh"
+
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
     test_opcodes          opcodes;
@@ -1311,6 +1313,26 @@ package tio_tb_test_pkg;
       "reset_traffic": begin
         reset_traffic = new();
         return reset_traffic;
+      end
+      "cores_config": begin
+        test_cores_config cores_config = new();
+        return cores_config;
+      end
+      "conflation": begin
+        test_conflation conflation = new();
+        return conflation;
+      end
+      "drops": begin
+        test_drops drops = new();
+        return drops;
+      end
+      "resubscribe": begin
+        test_resubscribe resubscribe = new();
+        return resubscribe;
+      end
+      "grant_commit_same_slot": begin
+        test_grant_commit_same_slot grant_commit_same_slot = new();
+        return grant_commit_same_slot;
       end
       default: return null;
     endcase
