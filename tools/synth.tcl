@@ -2,12 +2,21 @@
 #
 # Words: output folder. The settings arrive in the environment:
 # SYNTH_TOP, SYNTH_FILELIST, SYNTH_STD_LIBS, SYNTH_MACRO_LIBS, SYNTH_SDC,
-# SYNTH_KEEP, SYNTH_RESET, SYNTH_DONT_USE and SYNTH_THREADS.
+# SYNTH_RESET, SYNTH_DONT_USE and SYNTH_THREADS, and optionally SYNTH_KEEP
+# (modules kept apart), SYNTH_STAGES (a folder for the equivalence check's
+# hints) and SYNTH_WORDS (1 for the word-level dump).
 
 proc setting {name} {
   if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
     puts stderr "synth.tcl: $name is not set"
     exit 1
+  }
+  return [string trim $::env($name)]
+}
+
+proc optional {name} {
+  if {![info exists ::env($name)]} {
+    return ""
   }
   return [string trim $::env($name)]
 }
@@ -48,7 +57,10 @@ foreach pattern [setting SYNTH_DONT_USE] {
 }
 
 # Keep the units apart so that cells and multipliers can be counted per unit
-set_keep_hierarchy {*}[setting SYNTH_KEEP]
+set keep [optional SYNTH_KEEP]
+if {$keep ne ""} {
+  set_keep_hierarchy {*}$keep
+}
 set_design_rules -same_polarity
 set_reset_inputs [setting SYNTH_RESET]
 
@@ -56,7 +68,15 @@ read_rtl -top $top {*}[read_file_list [setting SYNTH_FILELIST]]
 read_sdc [setting SYNTH_SDC]
 
 # The word-level dump shows every multiply operator by module
-synthesize -dump wopt=$out/words.v
+set options {}
+if {[optional SYNTH_WORDS] eq "1"} {
+  lappend options -dump wopt=$out/words.v
+}
+set stages [optional SYNTH_STAGES]
+if {$stages ne ""} {
+  lappend options -stages $stages
+}
+synthesize {*}$options
 
 write_netlist $out/$top.v
 report_results > $out/results.rpt

@@ -24,7 +24,7 @@ SYNTH_DIR = $(BUILD)/synth
 SYNTH_RUN = mkdir -p $(SYNTH_DIR) && \
   SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILELIST='$(RTL_LIST)' \
   SYNTH_STD_LIBS='$(SYNTH_STD_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
-  SYNTH_SDC='$(SYNTH_SDC)' SYNTH_KEEP='$(SYNTH_KEEP)' SYNTH_RESET='$(SYNTH_RESET)' \
+  SYNTH_SDC='$(SYNTH_SDC)' SYNTH_KEEP='$(SYNTH_KEEP)' SYNTH_RESET='$(SYNTH_RESET)' SYNTH_WORDS=1 \
   SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(NPROC)' \
   gatesyn tools/synth.tcl $(SYNTH_DIR) > $(SYNTH_DIR)/synth.log 2>&1 \
   || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
@@ -37,3 +37,22 @@ SYNTH_REPORT = python3 tools/synth_report.py --top $(SYNTH_TOP) \
 # Mutants
 MUTANT_RUN = python3 tools/run_mutants.py --table dv/mutants/table.csv \
   --build $(BUILD)/mutants -j $(NPROC) $(if $(MUTANTS),--only $(MUTANTS))
+
+# Layout of each unit: gatesyn, laypnr under the OpenROAD flow's own
+# Makefile, then eqcheck of the routed netlist against the RTL
+PNR_DIR   = $(BUILD)/pnr
+PNR_CORES ?= 4
+PNR_RUN = python3 tools/run_pnr.py --build $(PNR_DIR) --units $(PNR_UNITS) \
+  --filelist $(RTL_LIST) --config syn/config.mk --synth-sdc $(SYNTH_SDC) \
+  --std-libs '$(SYNTH_STD_LIBS)' --macro-libs '$(SYNTH_MACRO_LIBS)' \
+  --dont-use '$(SYNTH_DONT_USE)' --reset $(SYNTH_RESET) \
+  --flow-home $(FLOW_HOME) --cores $(PNR_CORES)
+PNR_REPORT = python3 tools/pnr_report.py --build $(PNR_DIR) --units $(PNR_UNITS) \
+  --gate-results $(BUILD)/gate/results.txt \
+  | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
+
+# The whole block's netlist in Poppy, from unknown state
+GATE_CELL_MODELS = $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v \
+  $(ASAP7_DIR)/verilog/stdcell/empty.v
+GATE_RUN = python3 tools/run_gate.py --netlist $(SYNTH_DIR)/$(SYNTH_TOP).v \
+  --cell-models '$(GATE_CELL_MODELS)' --build $(BUILD)/gate
