@@ -1,7 +1,14 @@
-# Tioga-OBT: lint, elaboration check, tests and synthesis
+# Tioga-OBT: lint, elaboration check, tests and synthesis, and the longer
+# checks (coverage, formal, mutants and pnr)
 #
 # Everything is written under build/. The commands behind these targets are
-# kept in tools/tools.mk.
+# kept in tools/tools.mk, and tools/README.rst tells which tool runs each step.
+#
+#   make coverage   line and branch coverage of the RTL over the top-level
+#                   tests, and the testbench's cover points
+#   make formal     every proof of formal/proofs.txt
+#   make pnr        whole-block netlist in simulation, then synthesis, layout
+#                   and equivalence check of each unit (PNR_UNITS="...")
 
 SHELL := /bin/bash
 
@@ -19,7 +26,7 @@ MODEL_FILES := $(call list_files,$(MODEL_LIST))
 NEEDED      := $(RTL_LIST) $(MODEL_LIST) $(RTL_FILES) $(MODEL_FILES)
 MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
-.PHONY: all sources lint elab test synth mutants clean
+.PHONY: all sources lint elab test synth mutants coverage formal pnr clean
 
 all: lint elab test
 
@@ -49,6 +56,26 @@ synth: sources
 # MUTANTS="id ..." runs part of the table
 mutants: sources
 	$(MUTANT_RUN)
+
+# Line and branch coverage in Verilator, at least 90 % of each
+coverage: sources
+	python3 scripts/coverage.py --build $(BUILD)/coverage -j $(NPROC) \
+	  --missed $(BUILD)/coverage/missed.txt
+
+# PROOFS="name ..." runs part of the list
+formal:
+	python3 scripts/run_proofs.py --list formal/proofs.txt --logs $(BUILD)/formal/logs \
+	  $(if $(PROOFS),--only $(PROOFS))
+
+# Release flow. The netlist of the whole block runs in simulation first,
+# then each unit is laid out in turn, and the summary fails on any step
+# that is missing or missed.
+pnr: sources
+	$(SYNTH_RUN)
+	mkdir -p $(PNR_DIR)
+	-$(GATE_RUN)
+	-$(PNR_RUN)
+	$(PNR_REPORT)
 
 clean:
 	rm -rf $(BUILD)

@@ -28,3 +28,8 @@ SYNTH_MACRO_LIBS := $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(macro).li
 # The platform's own list, which keeps the smallest drive strengths and
 # scan and clock-gate cells out of the netlist
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# Units that make pnr lays out one at a time, smallest first, because the
+# whole block is past 40,000 cells
+PNR_UNITS ?= tio_matcher tio_egress tio_csr tio_ingress tio_shadow \
+             tio_coalescer tio_kernel tio_queue_mgr
