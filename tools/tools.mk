@@ -2,12 +2,6 @@
 
 NPROC ?= $(shell nproc)
 
-# Lint
-LINT_VERILATOR = verilator --lint-only -Wall --top-module $(TOP) -Irtl \
-  lint/verilator.vlt -f $(RTL_LIST) -f $(MODEL_LIST)
-LINT_SLANG = slang --top $(TOP) --error-limit 0 -Werror \
-  -f $(RTL_LIST) -f $(MODEL_LIST)
-
 # Elaboration check. The macro models are trusted and the macros stay black
 # boxes, as in synthesis.
 ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches \
