@@ -1,8 +1,9 @@
 # Tioga-OBT: lint, elaboration check, tests and synthesis, and the longer
 # checks (coverage, formal, mutants and pnr)
 #
-# Everything is written under build/. The commands behind these targets are
-# kept in tools/tools.mk, and tools/README.rst tells which tool runs each step.
+# Everything is written under build/. The commands of the simulator, synthesis,
+# the router and the equivalence checker are kept in tools/tools.mk, and
+# tools/README.rst tells which tool runs each step.
 #
 #   make coverage   line and branch coverage of the RTL over the top-level
 #                   tests, and the testbench's cover points
@@ -39,8 +40,9 @@ sources:
 	fi
 
 lint: sources
-	$(LINT_VERILATOR)
-	$(LINT_SLANG)
+	verilator --lint-only -Wall --top-module $(TOP) -Irtl lint/verilator.vlt \
+	  -f $(RTL_LIST) -f $(MODEL_LIST)
+	slang --top $(TOP) --error-limit 0 -Werror -f $(RTL_LIST) -f $(MODEL_LIST)
 
 elab: sources
 	$(ELAB_CHECK)
