@@ -89,6 +89,7 @@ typedef struct {
   uint64_t open_cycle;
   uint64_t close_cycle;
   uint64_t applied_by;
+  uint8_t crowded;
   uint32_t bid[KERNEL_LEVELS];
   uint32_t ask[KERNEL_LEVELS];
 } item_t;
@@ -508,10 +509,8 @@ static void set_maybe_pending(unsigned core, record_t *record, int value)
   record->maybe_pending = (uint8_t)value;
 }
 
-static void mark_possible_drop(unsigned core, uint32_t global)
+static void flag_possible_drop(unsigned core)
 {
-  list_push(&m.drop_marks[core], global);
-  m.drops_high[core]++;
   for (unsigned slot = 0; slot < NUM_SLOTS; slot++) {
     record_t *record = &m.records[core][slot];
     if (record->maybe_pending) {
@@ -520,6 +519,13 @@ static void mark_possible_drop(unsigned core, uint32_t global)
       record->first_must = -1;
     }
   }
+}
+
+static void mark_possible_drop(unsigned core, uint32_t global)
+{
+  list_push(&m.drop_marks[core], global);
+  m.drops_high[core]++;
+  flag_possible_drop(core);
 }
 
 static void summary_marker(unsigned core, record_t *record, const item_t *marker)
@@ -574,6 +580,22 @@ static size_t first_mark_after(unsigned core, uint64_t global)
   return low;
 }
 
+// A possible drop found after the job that caused it, kept in index order
+static void mark_late_drop(unsigned core, uint32_t global)
+{
+  index_list_t *marks = &m.drop_marks[core];
+  size_t at = first_mark_after(core, global);
+
+  if (at > 0 && marks->index[at - 1] == global) {
+    return;
+  }
+  list_push(marks, global);
+  memmove(&marks->index[at + 1], &marks->index[at], (marks->count - 1 - at) * sizeof(marks->index[0]));
+  marks->index[at] = global;
+  m.drops_high[core]++;
+  flag_possible_drop(core);
+}
+
 // Rebuild a summary from the record's start, with windows as known at limit
 static void refresh_record(unsigned core, unsigned slot, uint64_t limit)
 {
@@ -606,6 +628,18 @@ static void refresh_record(unsigned core, unsigned slot, uint64_t limit)
     } else {
       summary_marker(core, record, item);
     }
+  }
+
+  // A drop after the slot's last item can still take the record. The mark
+  // of that item's own drop cannot.
+  while (mark < marks->count && record->start < list->count &&
+         marks->index[mark] <= list->index[list->count - 1]) {
+    mark++;
+  }
+  if (mark < marks->count && record->maybe_pending) {
+    record->resync = 1;
+    record->maybe_dropped = 1;
+    record->first_must = -1;
   }
 }
 
@@ -650,6 +684,11 @@ static void add_job(unsigned slot, uint64_t seq, uint64_t cycle)
   job->open_cycle = m.batch_open_cycle;
   m.have_job = 1;
   m.last_job_cycle = cycle;
+  for (unsigned core = 0; core < TIO_NUM_CORES; core++) {
+    if (m.maybe_pending_count[core] >= QUEUE_DEPTH) {
+      job->crowded |= (uint8_t)(1u << core);
+    }
+  }
   for (unsigned level = 0; level < KERNEL_LEVELS; level++) {
     job->bid[level] = m.book[slot][0][level];
     job->ask[level] = m.book[slot][1][level];
@@ -1463,6 +1502,22 @@ static void deliver(const beat_t *beat, unsigned slot, size_t cut, const verdict
   m.drops_low[core] += (uint32_t)verdict->drop;
   record->start = (uint32_t)(cut + 1);
   refresh_record(core, slot, beat->grant_cycle);
+
+  // A job after the cut was taken for a conflation when its batch closed,
+  // but it found the record granted and queued it afresh, which can drop
+  // the oldest record of a full queue.
+  for (size_t position = cut + 1; position < m.slot_items[slot].count; position++) {
+    const item_t *item = slot_item(slot, position);
+    if (item->kind != ITEM_JOB) {
+      break;
+    }
+    if (classify(item, core, 0, beat->grant_cycle).may) {
+      if (item->crowded & (1u << core)) {
+        mark_late_drop(core, m.slot_items[slot].index[position]);
+      }
+      break;
+    }
+  }
 }
 
 static void check_beat_order(uint64_t cycle, const beat_t *beat)
