@@ -1334,6 +1334,10 @@ package tio_tb_test_pkg;
         test_grant_commit_same_slot grant_commit_same_slot = new();
         return grant_commit_same_slot;
       end
+      "arbitration": begin
+        test_arbitration arbitration = new();
+        return arbitration;
+      end
       default: return null;
     endcase
   endfunction

@@ -876,3 +876,169 @@
       check_credit_balance("grant_commit_same_slot");
     endtask
   endclass
+
+  // Round robin, priorities with aging, and credit saturation
+  class test_arbitration extends cores_test;
+    localparam int unsigned FIRST_INSTR = 1500;
+    localparam int unsigned FIRST_SLOT = 100;
+    localparam int unsigned NUM_MAPPED = 40;
+    localparam int unsigned BATCH_CYCLES = 2 * NUM_MAPPED + HOLD_CYCLES;
+    localparam int unsigned ROUND_CREDITS = 16;
+    localparam int unsigned ROTATION_BEATS = 64;
+    // Grant, output buffer and the credit write's own cycle
+    localparam int unsigned AGE_SLACK = 16;
+    localparam int unsigned TOP_CREDITS = 600;
+    localparam int unsigned LOW_CREDITS = 40;
+
+    int unsigned     prio[NUM_CORES] = '{0, 1, 2, 3, 3, 3, 3, 3};
+    longint unsigned credit_cycle[NUM_CORES];
+    int unsigned     round;
+
+    function new();
+      super.new("arbitration", 400, 800, 400_000);
+    endfunction
+
+    // One event on every slot, as one batch
+    function automatic void touch_all();
+      for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+        void'(send(OP_UPDATE, side_e'(round % 2), (index + round) % NUM_LEVELS, 1 + index + round,
+                   FIRST_INSTR + index, index == NUM_MAPPED - 1, 0));
+      end
+      round++;
+    endfunction
+
+    function automatic int first_beat(
+      input int unsigned core,
+      input int unsigned mark
+    );
+      for (int unsigned index = mark; index < beats.size(); index++) begin
+        if (int'(beats[index].dest) == core) begin
+          return index;
+        end
+      end
+      return -1;
+    endfunction
+
+    // The first beat of a waiting core comes after whole 64-cycle periods
+    // while cores of priority 3 are still being served
+    task automatic check_aging(
+      input int unsigned core,
+      input int unsigned mark
+    );
+      int          index;
+      int unsigned periods;
+      longint      waited;
+      bit          busy_after;
+
+      periods = 3 - prio[core];
+      index   = first_beat(core, mark);
+      if (index < 0) begin
+        fail($sformatf("aging: no beat for core %0d", core));
+        return;
+      end
+      waited = longint'(beats[index].cycle) - longint'(credit_cycle[core]);
+      $display("arbitration: core %0d of priority %0d waited %0d cycles for its first beat",
+               core, prio[core], waited);
+      if (waited < periods * AGE_STEP || waited > periods * AGE_STEP + AGE_SLACK) begin
+        fail($sformatf("aging: core %0d of priority %0d got its first beat %0d cycles after its credit, expected %0d to %0d",
+                       core, prio[core], waited, periods * AGE_STEP,
+                       periods * AGE_STEP + AGE_SLACK));
+      end
+      busy_after = 1'b0;
+      for (int unsigned next = index + 1; next < beats.size() && next <= index + 8; next++) begin
+        busy_after |= prio[beats[next].dest] == 3;
+      end
+      if (!busy_after) begin
+        fail($sformatf("aging: no core of priority 3 was served right after core %0d", core));
+      end
+    endtask
+
+    virtual task body();
+      logic [APB_DATA_W-1:0] value;
+      int                    start;
+      int unsigned           mark;
+
+      e.apb.kernel(0, 1, 2, 3, 4, 5);
+      for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+        e.apb.map(FIRST_INSTR + index, FIRST_SLOT + index, 0);
+        set_sub(FIRST_SLOT + index, 8'hFF);
+      end
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        configure(core, ALL_LEVELS, core % NUM_OUTPUTS, 0, 2);
+      end
+
+      // Round robin at one priority, every core with a full queue
+      touch_all();
+      hold(BATCH_CYCLES);
+      mark = beats.size();
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        give(core, ROUND_CREDITS);
+      end
+      e.cycles(2 * NUM_CORES * ROUND_CREDITS + HOLD_CYCLES);
+      expect_beats(mark, NUM_CORES * ROUND_CREDITS, "round robin");
+      start = first_beat(NUM_CORES - 1, mark);
+      if (start < 0 || start + ROTATION_BEATS >= beats.size()) begin
+        fail("round robin: too few beats after every core had credit");
+      end else begin
+        for (int unsigned index = start + 1; index <= start + ROTATION_BEATS; index++) begin
+          if (beats[index].dest != 3'(beats[index-1].dest + 1)) begin
+            fail($sformatf("round robin: beat %0d for core %0d follows one for core %0d",
+                           index - mark, beats[index].dest, beats[index-1].dest));
+          end
+        end
+      end
+
+      // All four priorities, with batches arriving throughout so that the
+      // cores of priority 3 request in every cycle
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        e.apb.write_ok(core_reg(core, CORE_CFG), cfg_value(core % NUM_OUTPUTS, prio[core]));
+      end
+      touch_all();
+      hold(BATCH_CYCLES);
+      repeat (12) begin
+        touch_all();
+      end
+      mark = beats.size();
+      for (int core = NUM_CORES - 1; core >= 0; core--) begin
+        give(core, prio[core] == 3 ? TOP_CREDITS : LOW_CREDITS);
+        credit_cycle[core] = cycle_count;
+      end
+      hold(BATCH_CYCLES);
+      for (int unsigned core = 0; core < 3; core++) begin
+        check_aging(core, mark);
+      end
+
+      // Credit saturation and the sticky error bits
+      give(2, 16'hFFFF);
+      give(2, 16'hFFFF);
+      credit_saturated[2] = 1'b1;
+      e.apb.read_ok(REG_ERROR, value);
+      if (value !== 32'h0000_0004) begin
+        fail($sformatf("ERROR reads 0x%08h after core 2 saturated", value));
+      end
+      e.apb.read_ok(core_reg(2, CORE_CREDIT), value);
+      if (value > 16'hFFFF || value < 16'hFFFF - 64) begin
+        fail($sformatf("CREDIT of core 2 reads %0d after saturating", value));
+      end
+      give(5, 16'h8000);
+      give(5, 16'h8000);
+      credit_saturated[5] = 1'b1;
+      expect_reg(REG_ERROR, 32'h0000_0024, "ERROR after core 5 saturated");
+      e.apb.write_ok(REG_ERROR, 32'h0000_00DB);
+      expect_reg(REG_ERROR, 32'h0000_0024, "ERROR after clearing other bits");
+      e.apb.write_ok(REG_ERROR, 32'h0000_0004);
+      expect_reg(REG_ERROR, 32'h0000_0020, "ERROR after clearing bit 2");
+      e.apb.write_ok(REG_ERROR, 32'hFFFF_FFFF);
+      expect_reg(REG_ERROR, 32'h0000_0000, "ERROR after clearing every bit");
+      give(0, 1);
+      expect_reg(REG_ERROR, 32'h0000_0000, "ERROR after a credit without overflow");
+
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        if (!credit_saturated[core]) begin
+          give(core, 2 * (RING_DEPTH + 1));
+        end
+      end
+      e.settle();
+      check_credit_balance("arbitration");
+    endtask
+  endclass
