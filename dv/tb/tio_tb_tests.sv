@@ -1338,6 +1338,18 @@ package tio_tb_test_pkg;
         test_arbitration arbitration = new();
         return arbitration;
       end
+      "cores_random": begin
+        test_cores_random cores_random = new();
+        return cores_random;
+      end
+      "output_buffer": begin
+        test_output_buffer output_buffer = new();
+        return output_buffer;
+      end
+      "sub_under_drops": begin
+        test_sub_under_drops sub_under_drops = new();
+        return sub_under_drops;
+      end
       default: return null;
     endcase
   endfunction

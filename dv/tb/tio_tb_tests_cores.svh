@@ -1042,3 +1042,450 @@
       check_credit_balance("arbitration");
     endtask
   endclass
+
+  // Random traffic for eight cores with random subscriptions and credits
+  class test_cores_random extends cores_test;
+    localparam int unsigned NUM_MAPPED = 48;
+    localparam int unsigned NUM_UNMAPPED = 4;
+    localparam int unsigned NUM_EVENTS = 8000;
+    localparam int unsigned NUM_STARVED = 2;
+    localparam int unsigned FINAL_CREDITS = 1024;
+
+    logic [NUM_CORES-1:0] starved;
+    bit                   traffic_done;
+    bit                   starve_over;
+
+    function new();
+      super.new("cores_random", 1000, 2000, 2_000_000);
+    endfunction
+
+    static function automatic int random_weight();
+      return int'($urandom_range(4095, 0)) - 2048;
+    endfunction
+
+    // Credits for a random core at random times. The starved cores get none
+    // until two thirds of the events have entered.
+    task automatic credit_loop();
+      int unsigned core;
+
+      while (!traffic_done) begin
+        e.cycles($urandom_range(60, 5));
+        if (!starve_over && e.events.items.size() < NUM_EVENTS / 3) begin
+          starve_over = 1'b1;
+          $display("cores_random: credit for the starved cores from cycle %0d", cycle_count);
+        end
+        core = $urandom_range(NUM_CORES - 1, 0);
+        if (starved[core] && !starve_over) begin
+          continue;
+        end
+        give(core, $urandom_range(12, 1));
+      end
+    endtask
+
+    task automatic sink_loop();
+      while (!traffic_done) begin
+        e.sink.ready_percent = $urandom_range(3, 0) == 0 ? 100 : $urandom_range(95, 30);
+        e.cycles($urandom_range(1500, 100));
+      end
+      e.sink.ready_percent = 100;
+    endtask
+
+    virtual task body();
+      int unsigned          instrs[$];
+      int unsigned          slots[$];
+      int unsigned          unmapped[$];
+      int unsigned          candidate;
+      int unsigned          batch_left;
+      int unsigned          level;
+      int unsigned          qty;
+      int unsigned          instr;
+      int unsigned          value;
+      int unsigned          resync_beats[NUM_CORES];
+      bit                   seen[NUM_CORES][int unsigned];
+      logic [NUM_CORES-1:0] sub;
+      logic [MASK_W-1:0]    interest;
+      bit                   last;
+
+      for (int unsigned kset = 0; kset < 4; kset++) begin
+        e.apb.kernel(kset, random_weight(), random_weight(), random_weight(), random_weight(),
+                     random_weight());
+      end
+
+      while (instrs.size() < NUM_MAPPED + NUM_UNMAPPED) begin
+        candidate = $urandom_range(NUM_INSTR - 1, 0);
+        if (!(candidate inside {instrs})) begin
+          instrs.push_back(candidate);
+        end
+      end
+      repeat (NUM_UNMAPPED) begin
+        unmapped.push_back(instrs.pop_back());
+      end
+      while (slots.size() < NUM_MAPPED) begin
+        candidate = $urandom_range(NUM_SLOTS - 1, 0);
+        if (!(candidate inside {slots})) begin
+          slots.push_back(candidate);
+        end
+      end
+
+      // Two starved cores take every level of every slot, so that their
+      // queues overflow. The others draw sparse or dense interest.
+      starved = '0;
+      while ($countones(starved) < NUM_STARVED) begin
+        starved[$urandom_range(NUM_CORES - 1, 0)] = 1'b1;
+      end
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        if (starved[core]) begin
+          interest = ALL_LEVELS;
+        end else if ($urandom_range(1, 0) == 0) begin
+          interest = MASK_W'(1) << $urandom_range(MASK_W - 1, 0);
+        end else begin
+          interest = MASK_W'($urandom);
+        end
+        configure(core, interest, $urandom_range(NUM_OUTPUTS - 1, 0),
+                  $urandom_range(1, 0) == 0 ? 0 : $urandom_range(1 << 22, 1),
+                  $urandom_range(NUM_PRIOS - 1, 0));
+      end
+      foreach (instrs[index]) begin
+        e.apb.map(instrs[index], slots[index], $urandom_range(3, 0));
+        sub = NUM_CORES'($urandom) | starved;
+        set_sub(slots[index], sub);
+      end
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        if (!starved[core]) begin
+          give(core, 16);
+        end
+      end
+      $display("cores_random: starved cores 0x%02h", starved);
+
+      e.events.gap_max = 4;
+      batch_left = 0;
+      for (int unsigned count = 0; count < NUM_EVENTS; count++) begin
+        if (batch_left == 0) begin
+          batch_left = $urandom_range(24, 1);
+          e.events.gap_percent = $urandom_range(3, 0) == 0 ? 0 : 30;
+        end
+        batch_left--;
+        last  = batch_left == 0 || count == NUM_EVENTS - 1;
+        level = $urandom_range(1, 0) != 0 ? $urandom_range(3, 0) : $urandom_range(15, 0);
+        case ($urandom_range(9, 0))
+          0:       qty = 0;
+          1:       qty = QTY_MAX;
+          default: qty = $urandom_range(QTY_MAX, 0);
+        endcase
+        instr = $urandom_range(19, 0) == 0 ? unmapped[$urandom_range(NUM_UNMAPPED - 1, 0)] :
+                instrs[$urandom_range(NUM_MAPPED - 1, 0)];
+        void'(e.send(opcode_e'($urandom_range(3, 0)), side_e'($urandom_range(1, 0)), level, qty,
+                     instr, last, -1, 1'b1));
+      end
+
+      traffic_done = 1'b0;
+      starve_over  = 1'b0;
+      fork
+        credit_loop();
+        sink_loop();
+      join_none
+      e.events.wait_idle();
+      traffic_done = 1'b1;
+      e.cycles(200);
+
+      // Drain, then account for every credit and look for drop records
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        give(core, FINAL_CREDITS);
+      end
+      e.settle();
+      check_credit_balance("cores_random");
+      resync_beats = '{default: 0};
+      foreach (beats[index]) begin
+        if (beat_resync(beats[index]) && seen[beats[index].dest].exists(beat_instr(beats[index]))) begin
+          resync_beats[beats[index].dest]++;
+        end
+        seen[beats[index].dest][beat_instr(beats[index])] = 1'b1;
+      end
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        read_counter(core_reg(core, CORE_DROPS), value);
+        $display("cores_random: core %0d, %0d beats, %0d drops, %0d resync records after the first",
+                 core, beats_of(core, 0), value, resync_beats[core]);
+        if (starved[core] && (value == 0 || resync_beats[core] == 0)) begin
+          fail($sformatf("starved core %0d: %0d drops and %0d resync records", core, value,
+                         resync_beats[core]));
+        end
+        read_counter(core_reg(core, CORE_CONFLATIONS), value);
+      end
+      read_counter(REG_UNMAPPED, value);
+      read_counter(REG_SPLITS, value);
+    endtask
+  endclass
+
+  // Beats and credits through the output buffer under random back-pressure
+  class test_output_buffer extends cores_test;
+    localparam int unsigned FIRST_INSTR = 2000;
+    localparam int unsigned FIRST_SLOT = 200;
+    localparam int unsigned NUM_MAPPED = 48;
+    localparam int unsigned NUM_BUSY = 4;
+    localparam int unsigned NUM_EVENTS = 6000;
+    localparam int unsigned START_CREDITS = 4000;
+    localparam int unsigned MIN_CORE_BEATS = 50;
+
+    int unsigned prio[NUM_BUSY] = '{3, 3, 1, 0};
+    bit          traffic_done;
+
+    function new();
+      super.new("output_buffer", 1000, 2000, 1_000_000);
+    endfunction
+
+    // Stretches of random, alternating, long low and short low i_m_tready
+    task automatic ready_pattern();
+      while (!traffic_done) begin
+        case ($urandom_range(4, 0))
+          0: begin
+            e.sink.ready_percent = $urandom_range(90, 10);
+            e.cycles($urandom_range(200, 20));
+          end
+          1: begin
+            repeat ($urandom_range(60, 10)) begin
+              e.sink.ready_percent = 0;
+              e.cycles(1);
+              e.sink.ready_percent = 100;
+              e.cycles(1);
+            end
+          end
+          2: begin
+            e.sink.ready_percent = 0;
+            e.cycles($urandom_range(40, 1));
+            e.sink.ready_percent = 100;
+            e.cycles($urandom_range(5, 1));
+          end
+          3: begin
+            e.sink.ready_percent = 100;
+            e.cycles($urandom_range(100, 10));
+          end
+          default: begin
+            e.sink.ready_percent = 0;
+            e.cycles($urandom_range(8, 1));
+          end
+        endcase
+      end
+      e.sink.ready_percent = 100;
+    endtask
+
+    virtual task body();
+      int unsigned count;
+
+      e.apb.kernel(0, 3, -2, 1, 0, 0);
+      for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+        e.apb.map(FIRST_INSTR + index, FIRST_SLOT + index, 0);
+        set_sub(FIRST_SLOT + index, NUM_CORES'((1 << NUM_BUSY) - 1));
+      end
+      for (int unsigned core = 0; core < NUM_BUSY; core++) begin
+        configure(core, ALL_LEVELS, core, 0, prio[core]);
+        give(core, START_CREDITS);
+      end
+
+      // One new slot per event at full rate, so jobs come as fast as the
+      // coalescer drains them and every busy core keeps a record staged
+      for (int unsigned index = 0; index < NUM_EVENTS; index++) begin
+        void'(send(OP_UPDATE, side_e'(index % 2), index % NUM_LEVELS, index % 1000,
+                   FIRST_INSTR + index % NUM_MAPPED, index % 8 == 7, 0));
+      end
+      traffic_done = 1'b0;
+      fork
+        ready_pattern();
+      join_none
+      e.events.wait_idle();
+      e.cycles(400);
+      traffic_done = 1'b1;
+      e.cycles(2);
+
+      // Beats owed to cores whose credits ran out come with the drain
+      for (int unsigned core = 0; core < NUM_BUSY; core++) begin
+        count = beats_of(core, 0);
+        $display("output_buffer: core %0d of priority %0d, %0d beats", core, prio[core], count);
+        if (count < MIN_CORE_BEATS) begin
+          fail($sformatf("core %0d got only %0d beats", core, count));
+        end
+      end
+      for (int unsigned core = 0; core < NUM_BUSY; core++) begin
+        give(core, 2 * (RING_DEPTH + 1));
+      end
+      e.settle();
+      check_credit_balance("output_buffer");
+      for (int unsigned core = NUM_BUSY; core < NUM_CORES; core++) begin
+        if (beats_of(core, 0) != 0) begin
+          fail($sformatf("core %0d is not subscribed but got %0d beats", core, beats_of(core, 0)));
+        end
+      end
+    endtask
+  endclass
+
+  // Subscription changes and credit returns while a starved core drops
+  class test_sub_under_drops extends cores_test;
+    localparam int unsigned FIRST_INSTR = 3600;
+    localparam int unsigned FIRST_SLOT = 400;
+    localparam int unsigned NUM_MAPPED = 64;
+    localparam int unsigned STARVED = 7;
+    localparam int unsigned NUM_SERVED = 4;
+    localparam int unsigned SLOTS_PER_BATCH = 4;
+    localparam int unsigned ROTATIONS = 24;
+    localparam int unsigned NUM_WINDOWS = 4;
+    // Every APB access must complete within this many cycles of its setup
+    // phase
+    localparam int unsigned APB_BOUND = 64;
+
+    logic [NUM_CORES-1:0] sub[NUM_MAPPED];
+    int unsigned          worst;
+    int unsigned          accesses;
+    bit                   traffic_done;
+
+    function new();
+      super.new("sub_under_drops", 300, 1000, 1_000_000);
+    endfunction
+
+    task automatic timed_read(
+      input  logic [APB_ADDR_W-1:0] addr,
+      output logic [APB_DATA_W-1:0] value
+    );
+      longint unsigned start;
+
+      start = cycle_count;
+      e.apb.read_ok(addr, value);
+      account(start, addr);
+    endtask
+
+    task automatic timed_write(
+      input logic [APB_ADDR_W-1:0] addr,
+      input logic [APB_DATA_W-1:0] value
+    );
+      longint unsigned start;
+
+      start = cycle_count;
+      e.apb.write_ok(addr, value);
+      account(start, addr);
+    endtask
+
+    function automatic void account(
+      input longint unsigned       start,
+      input logic [APB_ADDR_W-1:0] addr
+    );
+      int unsigned taken;
+
+      taken = int'(cycle_count - start);
+      accesses++;
+      if (taken > worst) begin
+        worst = taken;
+      end
+      if (taken > APB_BOUND) begin
+        fail($sformatf("access to 0x%04h took %0d cycles, more than %0d", addr, taken,
+                       APB_BOUND));
+      end
+    endfunction
+
+    // Subscribes and unsubscribes the starved core, returns credits to the
+    // served cores and reads counters, one access after the other
+    task automatic register_loop();
+      logic [APB_DATA_W-1:0] value;
+      int unsigned           index;
+      int unsigned           core;
+      int unsigned           amount;
+
+      while (!traffic_done) begin
+        case ($urandom_range(9, 0))
+          0, 1, 2, 3, 4, 5: begin
+            index = $urandom_range(NUM_MAPPED - 1, 0);
+            timed_read(sub_reg(FIRST_SLOT + index), value);
+            value[STARVED] = !value[STARVED];
+            sub[index]     = value[NUM_CORES-1:0];
+            timed_write(sub_reg(FIRST_SLOT + index), value);
+          end
+          6, 7, 8: begin
+            core   = $urandom_range(NUM_SERVED - 1, 0);
+            amount = $urandom_range(3, 1);
+            timed_write(core_reg(core, CORE_CREDIT), amount);
+            credit_given[core] += amount;
+          end
+          default: begin
+            timed_read(core_reg(STARVED, CORE_DROPS), value);
+            timed_read(rmap_reg(FIRST_SLOT + $urandom_range(NUM_MAPPED - 1, 0)), value);
+          end
+        endcase
+      end
+    endtask
+
+    virtual task body();
+      logic [APB_DATA_W-1:0] value;
+      longint unsigned       start;
+      longint unsigned       finish;
+      longint unsigned       window;
+      int unsigned           served[NUM_WINDOWS];
+      int unsigned           first;
+      int unsigned           mark;
+
+      e.apb.kernel(0, 1, 2, 3, 4, 5);
+      for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+        e.apb.map(FIRST_INSTR + index, FIRST_SLOT + index, 0);
+        sub[index] = NUM_CORES'((1 << STARVED) | (1 << (index % NUM_SERVED)));
+        set_sub(FIRST_SLOT + index, sub[index]);
+      end
+      configure(STARVED, ALL_LEVELS, 0, 0, 0);
+      for (int unsigned core = 0; core < NUM_SERVED; core++) begin
+        configure(core, ALL_LEVELS, core, 0, core);
+        give(core, 8);
+      end
+
+      // Two events per slot and four slots per batch at full rate, rotating
+      // over every slot, which the rate target allows
+      for (int unsigned rotation = 0; rotation < ROTATIONS; rotation++) begin
+        for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+          void'(send(OP_UPDATE, SIDE_BID, $urandom_range(15, 0), $urandom_range(QTY_MAX, 0),
+                     FIRST_INSTR + index, 1'b0, 0));
+          void'(send(OP_UPDATE, SIDE_ASK, $urandom_range(15, 0), $urandom_range(QTY_MAX, 0),
+                     FIRST_INSTR + index, index % SLOTS_PER_BATCH == SLOTS_PER_BATCH - 1, 0));
+        end
+      end
+      mark         = beats.size();
+      start        = cycle_count;
+      watch_tready = 1'b1;
+      traffic_done = 1'b0;
+      fork
+        register_loop();
+      join_none
+      e.events.wait_idle();
+      traffic_done = 1'b1;
+      watch_tready = 1'b0;
+      finish       = cycle_count;
+      e.cycles(2 * APB_BOUND);
+      $display("sub_under_drops: %0d accesses in %0d cycles of traffic, the slowest took %0d cycles",
+               accesses, finish - start, worst);
+
+      // Credits kept flowing in every quarter of the traffic
+      served = '{default: 0};
+      window = (finish - start) / NUM_WINDOWS;
+      for (int unsigned index = mark; index < beats.size(); index++) begin
+        if (beats[index].dest < NUM_SERVED && beats[index].cycle >= start &&
+            beats[index].cycle < start + NUM_WINDOWS * window) begin
+          served[(beats[index].cycle - start) / window]++;
+        end
+      end
+      foreach (served[index]) begin
+        $display("sub_under_drops: %0d beats for the served cores in quarter %0d", served[index],
+                 index);
+        if (served[index] == 0) begin
+          fail($sformatf("no beat for a served core in quarter %0d of the traffic", index));
+        end
+      end
+      first = beats_of(STARVED, mark);
+      if (first != 0) begin
+        fail($sformatf("the starved core got %0d beats without credit", first));
+      end
+      e.apb.read_ok(core_reg(STARVED, CORE_DROPS), value);
+      if (value == 0) begin
+        fail("the starved core dropped nothing");
+      end
+
+      // The starved core's records drain, and every credit is accounted for
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        give(core, 2 * (RING_DEPTH + 1));
+      end
+      e.settle();
+      check_credit_balance("sub_under_drops");
+    endtask
+  endclass
