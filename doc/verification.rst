@@ -393,6 +393,95 @@ A reset drops the events queued in the driver. For one cycle the driver can
 still hold ``i_s_tvalid`` high while ``i_rst_n`` is low, which the block must
 not accept.
 
+Eight-core tests
+~~~~~~~~~~~~~~~~
+
+These tests drive all eight cores at once and check, besides the model, the
+values that follow from their stimulus alone. Most of them hold records back
+by giving a core no credit, wait a fixed time instead of waiting for the
+model to owe no beat, and then return exactly the credits needed. After the
+drain they read every core's ``CREDIT`` and require it to equal the credits
+written minus the beats delivered to that core.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 43 35
+
+   * - Test
+     - Stimulus
+     - Checks besides the model
+   * - ``cores_config``
+     - Kernel set w0 = 1 so that d_j is bid_j minus ask_j. Each core has its
+       own interest mask, ``J``, threshold and priority. Single-update batches
+       put the magnitude of d_J exactly on a threshold and one below, with
+       both signs, give threshold hits without interest hits and the reverse,
+       and a large d_J against a threshold of 0. A second slot is subscribed by cores 0 to 3
+       only.
+     - Exactly the cores that the matching rule names get one beat each, with
+       every level changed since their last record, ``D`` and no flags.
+       ``DROPS`` and ``CONFLATIONS`` stay zero.
+   * - ``conflation``
+     - A staged record held without credit while two later batches (one of
+       them a miss) fold into it, a miss while nothing is pending, and three
+       queued records of which the second, still in the queue, and then the
+       staged one each take a job.
+     - Exact masks, ``CONFLATED``, sequence numbers and beat order, and
+       ``CONFLATIONS`` after every step.
+   * - ``drops``
+     - One core without credit and 45 slots in one batch, so that 12 jobs
+       each drop the oldest queued record and queue their own. The dropped
+       slots are then touched again, and a second overflow mixes five jobs on
+       pending records with five on dropped ones. A second core with credit
+       takes every job.
+     - The 33 kept records in queue order, the resync records of the dropped
+       slots, and ``DROPS`` and ``CONFLATIONS`` exactly.
+   * - ``arbitration``
+     - Forty slots shared by all cores fill every queue. First all cores at
+       one priority get 16 credits each. Then cores 0, 1 and 2 get
+       priorities 0, 1 and 2 and the other five priority 3, while batches
+       keep arriving. Last, two cores saturate
+       their credit counts.
+     - 64 beats in strict rotation, the first beat of the cores of priority
+       2, 1 and 0 between 64, 128 and 192 cycles and 16 more after their
+       credit, with cores of priority 3 still served afterwards, and
+       ``ERROR`` through each write-1-to-clear.
+   * - ``output_buffer``
+     - Four cores at full rate with 4,000 credits each while ``i_m_tready``
+       is random, alternates every cycle, or stays low for up to 40 cycles.
+     - Every core is served, and the credit balance.
+   * - ``cores_random``
+     - 8,000 random events on 48 instruments, random subscriptions and core
+       configurations, credits returned at random and random back-pressure.
+       Two cores subscribed to every slot get no credit for the first two
+       thirds of the events. Three seeds.
+     - Both starved cores count drops and deliver resync records.
+   * - ``sub_under_drops``
+     - A core without credit subscribed to 64 slots whose jobs keep dropping,
+       with the stream rotating over the slots at two events per slot and one
+       event per cycle. Meanwhile its ``SUB`` bits are toggled and four other
+       cores get credits.
+     - Every access completes within 64 cycles of its setup phase, the other
+       cores get beats in each quarter of the traffic, and ``o_s_tready``
+       stays high.
+   * - ``resubscribe``
+     - Core 3 gets a record, is unsubscribed while bid level 5 changes and
+       subscribed again before bid level 0 changes. Then a pending record is
+       unsubscribed and takes one more job.
+     - The record after the new subscription has mask 0x0000_0021 (or
+       ``RESYNC``), and the pending record is delivered with both jobs.
+   * - ``grant_commit_same_slot``
+     - A staged record without credit, a second batch on its slot, and a
+       credit write swept from 0 to 28 cycles after that batch, in both
+       phases of the two-cycle schedule.
+     - Either the first record alone followed by the second batch's own
+       record, or one folded record. The sweep must give both outcomes.
+
+In ``grant_commit_same_slot`` the test also looks for two attempts of the same
+phase whose first beats are one cycle apart, the earlier one split and the
+later one folded. Because the grant-to-beat delay is fixed on an idle block,
+the earlier grant then took the record in the very cycle in which the second
+job committed, and the test prints ``GRANT_COMMIT_SAME_CYCLE reached``.
+
 Not covered yet: more than one core (arbitration, priorities and aging,
 credit overflow), remapping while events flow, configuration writes during
 traffic and queue drops with several cores.
