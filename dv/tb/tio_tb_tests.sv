@@ -1255,6 +1255,7 @@ package tio_tb_test_pkg;
   endclass
 
   `include "tio_tb_tests_cores.svh"
+  `include "tio_tb_tests_system.svh"
 
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
@@ -1349,6 +1350,50 @@ package tio_tb_test_pkg;
       "sub_under_drops": begin
         test_sub_under_drops sub_under_drops = new();
         return sub_under_drops;
+      end
+      "remap_cases": begin
+        test_remap_cases remap_cases = new();
+        return remap_cases;
+      end
+      "remap_back_to_back": begin
+        test_remap_back_to_back remap_back_to_back = new();
+        return remap_back_to_back;
+      end
+      "remap_move": begin
+        test_remap_move remap_move = new();
+        return remap_move;
+      end
+      "remap_closing_touch": begin
+        test_remap_closing_touch remap_closing_touch = new();
+        return remap_closing_touch;
+      end
+      "map_idle": begin
+        test_map_idle map_idle = new();
+        return map_idle;
+      end
+      "remap_full_queue": begin
+        test_remap_full_queue remap_full_queue = new();
+        return remap_full_queue;
+      end
+      "throughput": begin
+        test_throughput throughput = new();
+        return throughput;
+      end
+      "overload": begin
+        test_overload overload = new();
+        return overload;
+      end
+      "reset_full": begin
+        test_reset_full reset_full = new();
+        return reset_full;
+      end
+      "kcmd_traffic": begin
+        test_kcmd_traffic kcmd_traffic = new();
+        return kcmd_traffic;
+      end
+      "random_system": begin
+        test_random_system random_system = new();
+        return random_system;
       end
       default: return null;
     endcase
