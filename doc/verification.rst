@@ -482,6 +482,119 @@ later one folded. Because the grant-to-beat delay is fixed on an idle block,
 the earlier grant then took the record in the very cycle in which the second
 job committed, and the test prints ``GRANT_COMMIT_SAME_CYCLE reached``.
 
+System tests
+~~~~~~~~~~~~
+
+The system tests use up to eight cores and keep the stream at one event per
+cycle. A feeder in the test keeps the driver's queue topped up with random
+batches, and a tracker in the test follows the interface specification on its
+own. It applies every map call at the boundary the call was timed for, keeps
+the book of every slot and the kernel outputs of every job, and counts
+unmapped events and splits. A map call under traffic is written while a
+chosen batch of at least ten events is open, and the test fails if the write
+lands after that batch has closed, so the call applies exactly at that batch's
+closing event. The feeder keeps every window of 256 events within one slot
+touch per two events and fails if its own stream ever exceeds that bound.
+Unless a test says otherwise, ``o_s_tready`` must stay high.
+
+After the drain, every beat is checked against the tracker as well as the
+model:
+
+* a job with the beat's ``INSTR`` and ``SEQ`` exists and ``D`` is its d_J,
+* sequence numbers strictly increase per core and instrument,
+* the first record after an instrument enters a slot carries ``RESYNC`` and an
+  all-ones mask, and the first record after a change of kernel set alone does
+  not,
+* every subscribed core receives a record after the last enter of each mapped
+  instrument, and a core with an all-ones interest mask receives the last job
+  of each mapped instrument (both only for cores without drops),
+* ``UNMAPPED`` and ``SPLITS`` equal the tracker's counts.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks besides the model and the tracker
+   * - ``remap_cases``
+     - Every row of the remap table under full-rate traffic, on four cores, one
+       of which matches bid level 0 only: a slot that held another
+       instrument, a move to a free slot, the freed slot taken by another
+       instrument, a change of kernel set alone, an unmap, an unmap of an
+       unmapped instrument, a move onto an occupied slot and a map into a
+       freed slot.
+     - A record of the entered instrument at every subscribed core within
+       2,000 cycles, and ``RMAP`` of the five slots.
+   * - ``remap_back_to_back``
+     - Eight rounds in which the old instrument's closing event updates slot
+       41 and the new instrument's first event on slot 41 is accepted in the
+       next cycle. The old instrument's job is either the last before the
+       marker or six jobs ahead of it.
+     - The gap of one cycle, ``D`` of the new instrument from an empty book,
+       and at least one delivered record of an old instrument's closing
+       batch.
+   * - ``remap_move``
+     - X moves from slot 41 to slot 42, and then W is mapped to slot 41.
+     - Records of X after the second call at every core, ``RMAP`` of both
+       slots.
+   * - ``remap_closing_touch``
+     - Twelve moves of one instrument among three slots. The batch closing at
+       the boundary touches it, as its closing event, at its start only or
+       with an unmapped closing event, and so may the batch after.
+     - A record of the instrument after each move at every core.
+   * - ``map_idle``
+     - 64 maps loaded after reset by polling ``MAP_BUSY``, then one batch over
+       all of them. A second call while one waits for an open batch, and two
+       calls back to back on an idle stream.
+     - 64 first records with ``RESYNC`` and the batch's sequence number,
+       ``UNMAPPED`` zero, ``PSLVERR`` and an unchanged ``MAP_CMD`` for the
+       refused call. Of the back-to-back calls the second is either refused
+       with no effect or applied.
+   * - ``remap_full_queue``
+     - Core 3 has no credit, a staged record and 32 queued ones. map(B, 41)
+       applies at a closing event and B's one-event batch follows in the next
+       cycle. Then the queue holds slot 41 and 30 other slots, map(B', 41)
+       applies, B' has its first job and ten more slots follow.
+     - ``DROPS`` of 1 and then 10, exactly 33 beats after each credit write,
+       and the records of B and B' with ``RESYNC`` and all ones.
+   * - ``throughput``
+     - 100,000 events at one per cycle over 240 slots, with four remaps and
+       credit writes under traffic. It includes a batch that lists 64 slots
+       early and closes late followed at once by two batches of 64 slots,
+       runs of one-event batches that alternate between mapped and unmapped
+       instruments, and batches of unmapped events only.
+     - Prints ``THROUGHPUT events=<n> cycles=<m> stalls=<k>`` and fails on
+       any stall or idle cycle.
+   * - ``overload``
+     - 4,000 one-event batches at full rate, each on the next of 300 slots.
+     - ``o_s_tready`` falls, every event gives a job, and for each core the
+       beats, ``DROPS`` and ``CONFLATIONS`` add up to its jobs.
+   * - ``reset_full``
+     - Every core's queue full without credit and a credit overflow on core
+       7, then a reset in the middle of a 300-event batch. An event waits on
+       the port from inside the reset through the sweep.
+     - Accesses from the first cycle out of reset, ``ID``, ``STATUS``, and 59
+       registers and counters at zero during the sweep, a refused map call,
+       the waiting event accepted only after the sweep, no beat before new
+       events, no beat with an earlier sequence number, and the accounting of
+       ``overload``.
+   * - ``kcmd_traffic``
+     - 40 kernel-set loads under traffic, which switch one set between all
+       +2047 and all -2048 and another between two five-tap sets, with staged
+       weights written alone in between. Two books hold 2^20-1 lots on levels
+       0 to 8 of one side and none on the other, and their traffic stays on
+       levels 9 to 15.
+     - Every beat of the two books saturated, both directions under traffic
+       and exact values after loads on an idle stream, and the accounting of
+       ``overload``.
+   * - ``random_system``
+     - 15,000 events with random gaps and ignored bits on 48 instruments, eight
+       randomly configured cores, random back-pressure and credit, and a
+       random map call every 1,500 events. ``random_init`` runs it from random
+       register and memory values.
+     - Tracker only.
+
 Not covered yet: more than one core (arbitration, priorities and aging,
-credit overflow), remapping while events flow, configuration writes during
-traffic and queue drops with several cores.
+credit overflow), configuration writes other than kernel sets during traffic
+and queue drops with several cores.
