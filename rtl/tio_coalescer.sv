@@ -325,7 +325,8 @@ module tio_coalescer
     p2_ready_ptr_r <= p1_ready_ptr_r;
   end
 
-  // Operand and header rings, batch seq queue
+  // Operand and header rings, batch seq queue. Their enables are held off in
+  // reset because the enable registers hold anything until its first edge.
   assign operand_wdata = {p2_job_r, p2_first_r, i_upd.ev.kset, i_upd.bid, i_upd.ask};
   assign header_wdata  = {i_upd.ev.slot, i_upd.ev.instr, i_upd.mask};
 
@@ -334,10 +335,10 @@ module tio_coalescer
       .WIDTH(OPERAND_W)
   ) u_operand_ring (
       .i_clk  (i_clk),
-      .i_ren  (operand_ren),
+      .i_ren  (operand_ren && i_rst_n),
       .i_raddr(operand_raddr),
       .o_rdata(operand_rdata),
-      .i_wen  (p2_write_r),
+      .i_wen  (p2_write_r && i_rst_n),
       .i_waddr(p2_idx_r),
       .i_wdata(operand_wdata)
   );
@@ -347,10 +348,10 @@ module tio_coalescer
       .WIDTH(HEADER_W)
   ) u_header_ring (
       .i_clk  (i_clk),
-      .i_ren  (header_ren),
+      .i_ren  (header_ren && i_rst_n),
       .i_raddr(header_raddr),
       .o_rdata(header_rdata),
-      .i_wen  (p2_write_r),
+      .i_wen  (p2_write_r && i_rst_n),
       .i_waddr(p2_idx_r),
       .i_wdata(header_wdata)
   );
@@ -360,10 +361,10 @@ module tio_coalescer
       .WIDTH(BATCH_W)
   ) u_seq_queue (
       .i_clk  (i_clk),
-      .i_ren  (seq_ren),
+      .i_ren  (seq_ren && i_rst_n),
       .i_raddr(seq_raddr),
       .o_rdata(seq_rdata),
-      .i_wen  (i_ev_valid),
+      .i_wen  (i_ev_valid && i_rst_n),
       .i_waddr(seq_waddr),
       .i_wdata(batch_wdata)
   );
