@@ -26,11 +26,10 @@ module tio_qm_lane
   input logic [SLOT_BITS-1:0] i_job_read_slot,
 
   // Job commit, one cycle after arrival
-  input logic                  i_dec_valid,
-  input logic  [SLOT_BITS-1:0] i_dec_slot,
-  input mask_t                 i_dec_mask,
-  input logic                  i_dec_sub,
-  input logic                  i_dec_hit,
+  input logic  i_dec_valid,
+  input mask_t i_dec_mask,
+  input logic  i_dec_sub,
+  input logic  i_dec_hit,
 
   // Markers not yet written in this core, oldest item first
   input  logic [MARK_ITEMS-1:0][SLOT_BITS-1:0] i_mark_slot,
@@ -116,6 +115,7 @@ module tio_qm_lane
   row_t                    owr_row;
 
   // Job view of its row
+  logic   [ SLOT_BITS-1:0] dec_slot_r;
   logic                    job_owr_hit;
   logic                    job_mark_hit;
   logic                    job_mark_enter;
@@ -185,7 +185,7 @@ module tio_qm_lane
   // than the job.
   assign ram_row     = row_t'(ram_rdata);
   assign owr_row     = owr_mark_r ? marker_row(owr_enter_r) : '0;
-  assign job_owr_hit = owr_valid_r && (owr_slot_r == i_dec_slot);
+  assign job_owr_hit = owr_valid_r && (owr_slot_r == dec_slot_r);
 
   always_comb begin
     job_mark_hit   = 1'b0;
@@ -212,7 +212,7 @@ module tio_qm_lane
   // was dropped. The slot compare cannot alias, because a newer push of this
   // slot would have rewritten the row.
   assign job_offset = job_row.pos - head_r;
-  assign job_in_ring = ({1'b0, job_offset} < count_r) && (ring_r[job_row.pos] == i_dec_slot);
+  assign job_in_ring = ({1'b0, job_offset} < count_r) && (ring_r[job_row.pos] == dec_slot_r);
   assign job_live = job_row.pending && job_in_ring;
   assign job_lost = job_row.pending && !job_in_ring;
   assign job_prev_mask = job_lost ? '1 : job_row.mask;
@@ -224,7 +224,7 @@ module tio_qm_lane
       && ((i_new_enter_valid && (i_new_enter_slot == s0_slot_r))
       || (i_new_leave_valid && (i_new_leave_slot == s0_slot_r)));
   assign staged_hit = i_dec_valid && s0_valid_r && !i_grant && !s0_discard
-      && (s0_slot_r == i_dec_slot);
+      && (s0_slot_r == dec_slot_r);
   assign job_conflate = i_dec_valid && !staged_hit && job_live;
   assign job_fresh = i_dec_valid && !staged_hit && !job_live;
   assign job_enqueue = job_fresh && i_dec_sub && (i_dec_hit || job_prev_resync);
@@ -259,7 +259,7 @@ module tio_qm_lane
   // and such a victim is always dead.
   assign mark_busy = |i_mark_pend;
   assign head_read = !i_init && !i_job_read && !ring_empty;
-  assign head_is_job = i_dec_valid && (i_dec_slot == head_slot);
+  assign head_is_job = i_dec_valid && (dec_slot_r == head_slot);
   assign stage_pop = head_read && (!s0_valid_r || i_grant) && !head_pop_r && !mark_busy
       && !head_is_job;
   assign drop_pop = job_push && ring_full && !stage_pop;
@@ -325,7 +325,7 @@ module tio_qm_lane
     if (i_init) begin
       ram_waddr = i_init_addr;
     end else if (job_write) begin
-      ram_waddr = i_dec_slot;
+      ram_waddr = dec_slot_r;
       ram_wrow  = job_wrow;
     end else if (stage_load) begin
       ram_waddr = head_slot_r;
@@ -390,7 +390,7 @@ module tio_qm_lane
   // Ring places, not reset
   always_ff @(posedge i_clk) begin
     if (job_push) begin
-      ring_r[tail] <= i_dec_slot;
+      ring_r[tail] <= dec_slot_r;
     end
   end
 
@@ -402,13 +402,21 @@ module tio_qm_lane
       s0_conflated_r <= ram_row.conflated;
       s0_resync_r    <= ram_row.resync;
     end else if (job_direct) begin
-      s0_slot_r      <= i_dec_slot;
+      s0_slot_r      <= dec_slot_r;
       s0_mask_r      <= job_new_mask;
       s0_conflated_r <= 1'b0;
       s0_resync_r    <= job_prev_resync;
     end else if (staged_hit) begin
       s0_mask_r      <= s0_mask_r | i_dec_mask;
       s0_conflated_r <= 1'b1;
+    end
+  end
+
+  // Each lane keeps its own copy of the job slot, which the commit logic
+  // compares in many places, so that the top does not drive all lanes.
+  always_ff @(posedge i_clk) begin
+    if (i_job_read) begin
+      dec_slot_r <= i_job_read_slot;
     end
   end
 

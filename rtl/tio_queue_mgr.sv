@@ -318,7 +318,6 @@ module tio_queue_mgr
       .i_job_read        (i_job_valid),
       .i_job_read_slot   (job_arrival_slot),
       .i_dec_valid       (job_dec_r),
-      .i_dec_slot        (job_slot_r),
       .i_dec_mask        (job_mask_r),
       .i_dec_sub         (sub_rdata[c]),
       .i_dec_hit         (job_hit_r[c]),
