@@ -1,12 +1,15 @@
 #!/usr/bin/env python3
 """Draw one-line RTL faults and append them to the mutant table.
 
-Candidate lines of the unit RTL are split into control and datapath lines,
-and each group is shuffled with shuf from a random stream fixed by the seed.
-Half of the new rows come from each group. Every line gets the first
-operator of the fixed list that applies to it, starting at an operator that
-turns with the row number, so the operators are spread over the table. Rows
-already in the table are never changed, and their lines are not drawn again.
+The units are the modules that the top level instantiates, each with the
+modules below it. Candidate lines are split into control and datapath lines,
+and every unit's two groups are shuffled with shuf from a random stream fixed
+by the seed. Control rows are taken first, one unit at a time in a shuffled
+unit order, and datapath rows continue the same rotation, so every unit gets a
+share and half of the rows are control. Every line gets the first operator of
+the fixed list that applies to it, starting at an operator that turns with the
+row number. Rows already in the table are never changed, and their lines are
+not drawn again.
 
 Usage: draw_mutants.py --count 30 --seed 1 [--table dv/mutants/table.csv]
 """
@@ -20,20 +23,23 @@ import subprocess
 import sys
 import tempfile
 
-FILE_LIST = "rtl/tio_obt.f"
-EXCLUDED = {"rtl/tio_pkg.sv", "rtl/tio_obt.sv"}
-EXCLUDED_DIRS = ("rtl/ram/",)
-COLUMNS = ["id", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
+RTL_DIR = "rtl"
+TOP_MODULE = "tio_obt"
+COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 
 SKIPPED_LINE = re.compile(
     r"^\s*(//|module\b|endmodule\b|import\b|localparam\b|parameter\b|typedef\b|input\b|output\b|"
     r"logic\b|genvar\b|function\b|endfunction\b|always_ff\b|always_comb\b|end\b|begin\b|"
-    r"endcase\b|default\s*:\s*begin|else\s*begin|\)|\.|`)")
+    r"endcase\b|endgenerate\b|generate\b|default\s*:\s*begin|else\s*begin|\)|\.|`)")
 ASSERTION_WORDS = re.compile(r"\b(assert|assume|cover|property|endproperty|sequence|endsequence|"
-                             r"disable\s+iff)\b|\$\w+|\|->|\|=>|##|\bfor\s*\(")
+                             r"disable\s+iff)\b|\$(past|rose|fell|stable|changed|sampled|isunknown|onehot0?|"
+                             r"display|error|fatal|warning|info)\b|\|->|\|=>|##|\bfor\s*\(")
 CONTROL_NAMES = re.compile(r"(valid|ready|_en\b|enable|state|busy|full|empty|ack|req|last|sel|grant|"
                            r"credit|ptr|count|pending|hit|stall|flush|init|done|start|fresh|drop)",
                            re.I)
+DECISION = re.compile(r"\b(if|case|while)\b|==|!=|&&|\|\||\?|=\s*1'b[01]\s*;")
+INSTANCE = re.compile(r"^\s*(tio_\w+)\s*(?:#\s*\(|\w+\s*\()", re.M)
+ONE_BIT_DECL = re.compile(r"\b(?:logic|bit)\s+(?!\[|signed\b)(\w+(?:\s*,\s*\w+)*)\s*(?:\[[^\]]*\]\s*)*[;,)=]")
 
 IDENT = r"[A-Za-z_][\w.]*(?:\[[^\]]*\])*"
 
@@ -96,13 +102,24 @@ def comparison_span(code):
     return match.end() if match else 0
 
 
-def off_by_one(code):
+def comparison(code):
+    """Match of the first relational operator of a line, or None."""
     start = comparison_span(code)
     rest = masked(code)[start:]
     match = re.search(r"(?<![<>=!])(<=|>=|<|>)(?![<>=])", rest)
     if match and not re.search(r"<<|>>", rest[max(0, match.start() - 1):match.end() + 1]):
+        return start, match
+    return None
+
+
+def off_by_one(code):
+    found = comparison(code)
+    if found:
+        start, match = found
         swap = {"<": "<=", "<=": "<", ">": ">=", ">=": ">"}[match.group()]
         return code[:start + match.start()] + swap + code[start + match.end():]
+    start = comparison_span(code)
+    rest = masked(code)[start:]
     match = re.search(r"([+-])\s*(\d+'[dh])?1\b", rest)
     if match:
         sign = "-" if match.group(1) == "+" else "+"
@@ -164,40 +181,116 @@ def mutate(line, start):
     return None, None
 
 
-def unit_files():
-    files = []
-    with open(FILE_LIST, encoding="utf-8") as handle:
-        for raw in handle:
-            path = raw.split("//")[0].split("#")[0].strip()
-            if path and not path.startswith(("-", "+")) and path not in EXCLUDED \
-                    and not path.startswith(EXCLUDED_DIRS):
-                files.append(path)
-    missing = [path for path in files if not os.path.isfile(path)]
-    if missing:
-        sys.exit("draw_mutants: missing unit files: " + " ".join(missing))
-    return files
+def module_file(name):
+    return os.path.join(RTL_DIR, name + ".sv")
+
+
+def units():
+    """{unit name: files}, one unit per module that the top level instantiates."""
+    def below(name, seen):
+        path = module_file(name)
+        if name in seen or not os.path.isfile(path):
+            return []
+        seen.add(name)
+        with open(path, encoding="utf-8") as handle:
+            children = INSTANCE.findall(handle.read())
+        files = [path]
+        for child in children:
+            files += below(child, seen)
+        return files
+
+    with open(module_file(TOP_MODULE), encoding="utf-8") as handle:
+        tops = INSTANCE.findall(handle.read())
+    if not tops:
+        sys.exit(f"draw_mutants: no unit instance found in {module_file(TOP_MODULE)}")
+    result = {}
+    for name in tops:
+        files = below(name, {TOP_MODULE})
+        if not files:
+            sys.exit(f"draw_mutants: unit {name} has no file {module_file(name)}")
+        result[name.removeprefix("tio_")] = files
+    return result
+
+
+def one_bit_names(text):
+    names = set()
+    for match in ONE_BIT_DECL.finditer(text):
+        names.update(name.strip() for name in match.group(1).split(","))
+    return names
+
+
+def elaboration_lines(lines):
+    """Numbers of the lines inside functions that only size or shape the logic.
+
+    Such a function returns an integer, or is called only from localparam
+    lines and other such functions. A fault in one changes widths or the
+    structure and mostly fails to build, or loops in elaboration.
+    """
+    bodies = {}
+    for index, line in enumerate(lines):
+        match = re.match(r"\s*function\s+(?:automatic\s+)?(.*?)(\w+)\s*\(", line)
+        if not match:
+            continue
+        for last in range(index, len(lines)):
+            if re.match(r"\s*endfunction\b", lines[last]):
+                break
+        bodies[match.group(2)] = (index + 1, last + 1, re.match(r"(int|integer)\b", match.group(1)) is not None)
+    constant = {name for name, (_, _, integer) in bodies.items() if integer}
+    changed = True
+    while changed:
+        changed = False
+        for name, (first, last, _) in bodies.items():
+            if name in constant:
+                continue
+            calls = [number for number, line in enumerate(lines, 1)
+                     if re.search(r"\b" + name + r"\s*\(", line) and not first <= number <= last]
+            inside = [number for number in calls
+                      if re.match(r"\s*localparam\b", lines[number - 1])
+                      or any(bodies[other][0] <= number <= bodies[other][1] for other in constant)]
+            if calls and len(inside) == len(calls):
+                constant.add(name)
+                changed = True
+    return {number for name in constant for number in range(bodies[name][0], bodies[name][1] + 1)}
+
+
+def is_control(code, single_bits):
+    if DECISION.search(code) or comparison(code):
+        return True
+    target = re.match(r"\s*(?:assign\s+)?(\w+)", code)
+    left = code.split("=")[0]
+    return bool(CONTROL_NAMES.search(left) or (target and target.group(1) in single_bits))
 
 
 def candidates(files, taken):
+    """Control and datapath lines of some files, as path:number."""
     control, data = [], []
     for path in files:
         with open(path, encoding="utf-8") as handle:
-            lines = handle.read().split("\n")
+            text = handle.read()
+        single_bits = one_bit_names(text)
+        skipped = elaboration_lines(text.split("\n"))
         in_property = False
-        for number, line in enumerate(lines, 1):
-            if re.search(r"\b(property|sequence)\b", line) and not re.search(r"\bend(property|sequence)\b", line):
+        in_checks = 0
+        for number, line in enumerate(text.split("\n"), 1):
+            # Simulation-only checks are not design lines
+            if re.match(r"\s*`ifn?def\b", line):
+                in_checks += 1 if (in_checks or re.match(r"\s*`ifndef\s+SYNTHESIS\b", line)) else 0
+                continue
+            if re.match(r"\s*`endif\b", line) and in_checks:
+                in_checks -= 1
+                continue
+            if re.search(r"^\s*(property|sequence)\b", line):
                 in_property = True
             if re.search(r"\bend(property|sequence)\b", line):
                 in_property = False
                 continue
-            if in_property or not line.strip() or SKIPPED_LINE.match(line) or ASSERTION_WORDS.search(line):
+            if in_checks or in_property or number in skipped or not line.strip() or SKIPPED_LINE.match(line) \
+                    or ASSERTION_WORDS.search(line):
                 continue
             if (path, number) in taken or mutate(line, 0)[0] is None:
                 continue
             code = line.split("//")[0]
-            is_control = re.search(r"\b(if|case|while)\b|==|!=|&&|\|\||\?|1'b[01]", code) or \
-                CONTROL_NAMES.search(code.split("=")[0])
-            (control if is_control else data).append(f"{path}:{number}")
+            (control if is_control(code, single_bits) else data).append(f"{path}:{number}")
     return control, data
 
 
@@ -217,12 +310,27 @@ def shuffled(items, seed, label):
     return result.stdout.split()
 
 
+def rotate(order, pools, count, start):
+    """count picks, one unit at a time from order[start], skipping units with no line left.
+
+    Returns the picks as (unit, item) and the position to go on from.
+    """
+    picks = []
+    position = start
+    while len(picks) < count and any(pools[unit] for unit in order):
+        unit = order[position % len(order)]
+        position += 1
+        if pools[unit]:
+            picks.append((unit, pools[unit].pop(0)))
+    return picks, position
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__, formatter_class=argparse.RawDescriptionHelpFormatter)
     parser.add_argument("--count", type=int, required=True, help="rows to add, half of them control")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--table", default="dv/mutants/table.csv")
-    parser.add_argument("--files", nargs="*", help="unit files to draw from, all units if not given")
+    parser.add_argument("--units", nargs="*", help="units to draw from, all if not given")
     args = parser.parse_args()
 
     rows = []
@@ -232,20 +340,33 @@ def main():
     taken = {(row["file"], int(row["line"])) for row in rows}
     next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
 
-    control, data = candidates(args.files or unit_files(), taken)
+    all_units = units()
+    chosen = args.units or list(all_units)
+    unknown = sorted(set(chosen) - set(all_units))
+    if unknown:
+        sys.exit("draw_mutants: unknown units " + " ".join(unknown) + "; units are " + " ".join(all_units))
+    control, data = {}, {}
+    for unit in chosen:
+        lines = candidates(all_units[unit], taken)
+        control[unit] = shuffled(lines[0], args.seed, f"{unit}:control")
+        data[unit] = shuffled(lines[1], args.seed, f"{unit}:data")
+    order = shuffled(sorted(chosen), args.seed, "units")
+
     want_control = (args.count + 1) // 2
-    picks = [(item, "control") for item in shuffled(control, args.seed, "control")[:want_control]]
-    picks += [(item, "data") for item in shuffled(data, args.seed, "data")[:args.count - len(picks)]]
+    control_picks, position = rotate(order, control, want_control, 0)
+    data_picks, _ = rotate(order, data, args.count - len(control_picks), position)
+    picks = [(unit, item, "control") for unit, item in control_picks]
+    picks += [(unit, item, "data") for unit, item in data_picks]
     if len(picks) < args.count:
         sys.exit(f"draw_mutants: only {len(picks)} candidate lines for {args.count} rows")
 
     new_rows = []
-    for item, kind in picks:
+    for unit, item, kind in picks:
         path, number = item.rsplit(":", 1)
         with open(path, encoding="utf-8") as handle:
             line = handle.read().split("\n")[int(number) - 1]
         operator, new = mutate(line, next_id)
-        new_rows.append({"id": f"M{next_id:03d}", "file": path, "line": number, "kind": kind,
+        new_rows.append({"id": f"M{next_id:03d}", "unit": unit, "file": path, "line": number, "kind": kind,
                          "operator": operator, "old": line.strip(), "new": new.strip(), "test": "",
                          "waiver": ""})
         next_id += 1
@@ -258,7 +379,8 @@ def main():
             writer.writeheader()
         writer.writerows(new_rows)
     for row in new_rows:
-        print(f"{row['id']} {row['file']}:{row['line']} {row['kind']} {row['operator']}: {row['new']}")
+        print(f"{row['id']} {row['unit']:<12}{row['file']}:{row['line']} {row['kind']} {row['operator']}: "
+              f"{row['new']}")
     return 0
 
 
