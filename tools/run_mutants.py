@@ -16,6 +16,7 @@ import re
 import shutil
 import subprocess
 import sys
+import time
 
 MAX_WAIVED = 2
 RUNNER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "run_tests.py")
@@ -49,17 +50,28 @@ def run_test(folder, test, args):
 
 
 def apply_mutant(folder, row):
+    """Line number the mutant went to, or None when its old text is gone.
+
+    Edits above a line move it, so the old text is looked for at its own line
+    first and then anywhere in the file, where it must occur exactly once.
+    """
     path = os.path.join(folder, row["file"])
+    if not os.path.isfile(path):
+        return None
     with open(path, encoding="utf-8") as handle:
         lines = handle.read().split("\n")
+    old = row["old"].strip()
     index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"].strip():
-        return False
+    if index >= len(lines) or lines[index].strip() != old:
+        matches = [number for number, line in enumerate(lines) if line.strip() == old]
+        if len(matches) != 1:
+            return None
+        index = matches[0]
     indent = re.match(r"\s*", lines[index]).group()
     lines[index] = indent + row["new"].strip()
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(lines))
-    return True
+    return index + 1
 
 
 def judge(row, args, root, baseline):
@@ -71,9 +83,12 @@ def judge(row, args, root, baseline):
         return "not judged", f"{test} fails without the mutant"
     folder = os.path.join(args.build, mutant_id)
     copy_project(root, folder)
-    if not apply_mutant(folder, row):
+    line = apply_mutant(folder, row)
+    if line is None:
         return "line gone", f"{row['file']}:{row['line']} no longer reads as the old text"
     outcome, detail = run_test(folder, test, args)
+    if line != int(row["line"]):
+        detail = f"(line moved to {line}) {detail}".strip()
     shutil.rmtree(os.path.join(folder, "rtl"), ignore_errors=True)
     if outcome == "fail":
         return "killed", detail
@@ -91,9 +106,11 @@ def main():
     parser.add_argument("--table", default="dv/mutants/table.csv")
     parser.add_argument("--list", default="dv/tests/list.txt")
     parser.add_argument("--build", default="build/mutants")
+    parser.add_argument("--results", help="results file, results.csv in the build folder if not given")
     parser.add_argument("-j", "--jobs", type=int, default=os.cpu_count() or 1)
     parser.add_argument("--only", nargs="*", help="mutant ids to run")
     args = parser.parse_args()
+    start = time.monotonic()
     root = os.getcwd()
     args.build = os.path.abspath(args.build)
 
@@ -124,7 +141,7 @@ def main():
         results = list(pool.map(lambda row: judge(row, args, root, baseline), rows))
 
     counts = {}
-    with open(os.path.join(args.build, "results.csv"), "w", newline="", encoding="utf-8") as handle:
+    with open(args.results or os.path.join(args.build, "results.csv"), "w", newline="", encoding="utf-8") as handle:
         writer = csv.writer(handle)
         writer.writerow(["id", "file", "line", "test", "result", "detail"])
         for row, (result, detail) in zip(rows, results):
@@ -133,7 +150,8 @@ def main():
             print(f"{row['id']:<6}{result:<12}{row['test'] or '-':<24}{row['file']}:{row['line']}  {detail}")
 
     order = ["killed", "survived", "waived", "build error", "time-out", "line gone", "no test", "not judged"]
-    print(", ".join(f"{counts[name]} {name}" for name in order if name in counts))
+    print(", ".join(f"{counts[name]} {name}" for name in order if name in counts)
+          + f" in {time.monotonic() - start:.0f} s")
     bad = sum(counts.get(name, 0) for name in order[1:] if name != "waived")
     return 1 if bad or counts.get("waived", 0) > MAX_WAIVED else 0
 
