@@ -33,12 +33,23 @@ export BC_LIB_FILES    = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export GDS_ALLOW_EMPTY = fake.*
 
 export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 
 # Per-corner slack, cells and unrouted nets for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_figures.tcl
 
-# Floorplan
+# Floorplan. Units with macros get a larger core, so that their macro
+# columns fit with a channel beside each pin edge.
 export CORE_UTILIZATION ?= 50
+ifeq ($(DESIGN_NAME),tio_ingress)
+  export CORE_UTILIZATION = 30
+endif
+ifeq ($(DESIGN_NAME),tio_coalescer)
+  export CORE_UTILIZATION = 25
+endif
+ifneq ($(filter $(DESIGN_NAME),tio_shadow tio_queue_mgr),)
+  export CORE_UTILIZATION = 33
+endif
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60
