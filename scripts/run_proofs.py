@@ -51,6 +51,47 @@ def read_proofs(path):
     return proofs
 
 
+def descendants(pid):
+    """Every process below pid, found through the parent links in /proc."""
+    children = {}
+    for entry in os.listdir("/proc"):
+        if not entry.isdigit():
+            continue
+        try:
+            with open(f"/proc/{entry}/stat", encoding="utf-8") as handle:
+                parent = int(handle.read().rsplit(")", 1)[1].split()[1])
+        except (OSError, ValueError, IndexError):
+            continue
+        children.setdefault(parent, []).append(int(entry))
+    found = []
+    pending = [pid]
+    while pending:
+        for child in children.get(pending.pop(), []):
+            found.append(child)
+            pending.append(child)
+    return found
+
+
+def stop(process):
+    """Kills a proof and all it started. Solvers run in process groups of their own, so the
+    tree is frozen first and then killed, to leave no orphan behind."""
+    frozen = set()
+    for _ in range(3):
+        pids = [process.pid] + descendants(process.pid)
+        for pid in set(pids) - frozen:
+            try:
+                os.kill(pid, signal.SIGSTOP)
+            except ProcessLookupError:
+                pass
+            frozen.add(pid)
+    for pid in frozen:
+        try:
+            os.kill(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    process.wait()
+
+
 def run_proof(name, timeout, command, folder):
     log_path = os.path.join(folder, name + ".log")
     start = time.monotonic()
@@ -65,8 +106,7 @@ def run_proof(name, timeout, command, folder):
         try:
             code = process.wait(timeout=timeout)
         except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            process.wait()
+            stop(process)
             return f"time limit of {timeout} s", time.monotonic() - start, log_path
     seconds = time.monotonic() - start
     passed = False
