@@ -1,15 +1,21 @@
-# Tioga-OBT: lint, elaboration check, tests and synthesis, and the longer
-# checks (coverage, formal, mutants and pnr)
+# Tioga-OBT build and checks
 #
 # Everything is written under build/. The commands of the simulator, synthesis,
 # the router and the equivalence checker are kept in tools/tools.mk, and
 # tools/README.rst tells which tool runs each step.
 #
+#   make lint       lint of the RTL with every warning
+#   make elab       whole design read, no latch, loop or undriven net
+#   make test       test list in both simulators (TESTS="name ...")
+#   make synth      synthesis of the whole block and its summary
+#   make mutants    one-line RTL faults against their tests
 #   make coverage   line and branch coverage of the RTL over the top-level
-#                   tests, and the testbench's cover points
-#   make formal     every proof of formal/proofs.txt
-#   make pnr        whole-block netlist in simulation, then synthesis, layout
-#                   and equivalence check of each unit (PNR_UNITS="...")
+#                   tests, and the cover points
+#   make formal     every proof of formal/proofs.txt (PROOFS="name ...")
+#   make pnr        release flow: the whole block's netlist in simulation,
+#                   then synthesis, layout and equivalence check of each
+#                   unit (PNR_UNITS="...")
+#   make help       this list
 
 SHELL := /bin/bash
 
@@ -27,9 +33,12 @@ MODEL_FILES := $(call list_files,$(MODEL_LIST))
 NEEDED      := $(RTL_LIST) $(MODEL_LIST) $(RTL_FILES) $(MODEL_FILES)
 MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
-.PHONY: all sources lint elab test synth mutants coverage formal pnr clean
+.PHONY: all help sources lint elab test synth mutants coverage formal pnr clean
 
 all: lint elab test
+
+help:
+	@sed -n -e '3,/^$$/s/^# \{0,1\}//p' Makefile
 
 # Every target needs the whole file list, and stops on a missing file
 sources:
