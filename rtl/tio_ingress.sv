@@ -1,9 +1,10 @@
 // Ingress and map. An accepted event is registered, its forward map word is
 // read in the next cycle and the event leaves as a beat in the cycle after,
 // carrying its slot, kernel set and fresh bit, or is dropped and counted when
-// its instrument is unmapped. The remap engine shares the forward map read
-// ports with the stream and hands the stage 1 logic the call, the write
-// collisions and the markers to send.
+// its instrument is unmapped. The fresh bit lives in the forward entry, and the
+// event that finds it set writes its word back with the bit cleared. The remap
+// engine shares the forward map ports with the stream and hands the stage 1
+// logic the call and the markers to send.
 module tio_ingress
   import tio_pkg::*;
 (
@@ -44,72 +45,85 @@ module tio_ingress
   localparam int unsigned BANK_ROWS = MAP_WORDS / NUM_BANKS;
   localparam int unsigned ENTRY_POS_W = $clog2(MAP_ENTRIES_PER_WORD);
 
-  // Forward entry {valid, slot, kset}
+  // Forward entry {valid, fresh, slot, kset}. The fresh bit takes one of the
+  // spare bits of the 64-bit macro words, so four entries still fit a word.
+  localparam int unsigned ENTRY_W = MAP_ENTRY_W + 1;
+  localparam int unsigned WORD_W = MAP_WORD_W + MAP_ENTRIES_PER_WORD;
   localparam int unsigned ENTRY_KSET_LSB = 0;
   localparam int unsigned ENTRY_SLOT_LSB = ENTRY_KSET_LSB + KSET_W;
-  localparam int unsigned ENTRY_VALID_BIT = ENTRY_SLOT_LSB + SLOT_W;
+  localparam int unsigned ENTRY_FRESH_BIT = ENTRY_SLOT_LSB + SLOT_W;
+  localparam int unsigned ENTRY_VALID_BIT = ENTRY_FRESH_BIT + 1;
 
   // Stream port
-  logic                                      swept_r;
-  logic                                      bubble;
-  logic                                      accept;
-  instr_t                                    in_instr;
-  logic    [WORD_ADDR_W-1:0]                 in_word;
+  logic                                  swept_r;
+  logic                                  bubble;
+  logic                                  accept;
+  instr_t                                in_instr;
+  logic    [WORD_ADDR_W-1:0]             in_word;
 
   // Forward map ports
-  logic    [  NUM_BANKS-1:0]                 fwd_ren;
-  logic    [  NUM_BANKS-1:0][     ROW_W-1:0] fwd_raddr;
-  logic    [  NUM_BANKS-1:0][MAP_WORD_W-1:0] fwd_rdata;
-  logic    [  NUM_BANKS-1:0]                 fwd_wen;
-  logic    [      ROW_W-1:0]                 fwd_waddr;
-  logic    [ MAP_WORD_W-1:0]                 fwd_wdata;
+  logic    [  NUM_BANKS-1:0]             fwd_ren;
+  logic    [  NUM_BANKS-1:0][ ROW_W-1:0] fwd_raddr;
+  logic    [  NUM_BANKS-1:0][WORD_W-1:0] fwd_rdata;
+  logic    [  NUM_BANKS-1:0]             fwd_wen;
+  logic    [      ROW_W-1:0]             fwd_waddr;
+  logic    [     WORD_W-1:0]             fwd_wdata;
+
+  // Reads that met a write of their row
+  logic    [  NUM_BANKS-1:0]             clash_nxt;
+  logic    [  NUM_BANKS-1:0]             clash_r;
+  logic    [     WORD_W-1:0]             written_r;
+  logic    [  NUM_BANKS-1:0][WORD_W-1:0] read_word;
 
   // Remap engine
-  logic                                      ctl_req;
-  logic    [WORD_ADDR_W-1:0]                 ctl_word;
-  logic                                      ctl_grant;
-  logic                                      eng_wen;
-  logic    [WORD_ADDR_W-1:0]                 eng_waddr;
-  logic    [ MAP_WORD_W-1:0]                 eng_wdata;
-  logic                                      window;
-  logic                                      window_hit;
-  logic                                      call_map;
-  slot_t                                     call_slot;
-  kset_t                                     call_kset;
-  logic                                      fix_valid;
-  logic    [ MAP_WORD_W-1:0]                 fix_word;
-  logic                                      mark_valid;
-  marker_t                                   mark;
+  logic                                  ctl_req;
+  logic    [WORD_ADDR_W-1:0]             ctl_word;
+  logic                                  ctl_grant;
+  logic                                  eng_wen;
+  logic    [WORD_ADDR_W-1:0]             eng_waddr;
+  logic    [     WORD_W-1:0]             eng_wdata;
+  logic                                  window;
+  logic                                  window_hit;
+  logic                                  window_call;
+  logic                                  call_map;
+  slot_t                                 call_slot;
+  kset_t                                 call_kset;
+  logic                                  call_fresh;
+  logic                                  mark_valid;
+  marker_t                               mark;
 
   // Stage 1
-  logic                                      s1_valid_r;
-  logic                                      s1_last_r;
-  opcode_e                                   s1_opcode_r;
-  side_e                                     s1_side_r;
-  level_t                                    s1_level_r;
-  qty_t                                      s1_qty_r;
-  instr_t                                    s1_instr_r;
-  seq_t                                      s1_seq_r;
+  logic                                  s1_valid_r;
+  logic                                  s1_last_r;
+  opcode_e                               s1_opcode_r;
+  side_e                                 s1_side_r;
+  level_t                                s1_level_r;
+  qty_t                                  s1_qty_r;
+  instr_t                                s1_instr_r;
+  seq_t                                  s1_seq_r;
 
-  logic    [ MAP_WORD_W-1:0]                 s1_word;
-  logic    [ENTRY_POS_W-1:0]                 s1_pos;
-  logic    [MAP_ENTRY_W-1:0]                 s1_entry;
-  logic                                      s1_mapped;
-  slot_t                                     s1_slot;
-  kset_t                                     s1_kset;
-  logic                                      s1_fresh;
-  logic                                      s1_beat;
+  logic    [WORD_ADDR_W-1:0]             s1_addr;
+  logic    [     WORD_W-1:0]             s1_word;
+  logic    [ENTRY_POS_W-1:0]             s1_pos;
+  logic    [    ENTRY_W-1:0]             s1_entry;
+  logic                                  s1_mapped;
+  slot_t                                 s1_slot;
+  kset_t                                 s1_kset;
+  logic                                  s1_fresh;
+  logic                                  s1_beat;
 
-  // Fresh bits and counter
-  logic    [  NUM_SLOTS-1:0]                 fresh_r;
-  logic    [  NUM_SLOTS-1:0]                 fresh_nxt;
-  slot_t                                     fresh_set_slot;
-  count_t                                    unmapped_r;
+  // Fresh write-back
+  logic                                  wb_wen;
+  logic    [     WORD_W-1:0]             wb_wdata;
+
+  // Unmapped count
+  logic                                  dropped_r;
+  count_t                                unmapped_r;
 
   // Output beat
-  logic                                      ev_valid_r;
-  event_t                                    ev_r;
-  event_t                                    ev_nxt;
+  logic                                  ev_valid_r;
+  event_t                                ev_r;
+  event_t                                ev_nxt;
 
   // Stream handshake
   assign o_s_tready = i_rst_n && swept_r && !i_init && i_space_ok && !bubble;
@@ -133,19 +147,50 @@ module tio_ingress
     end
   end
 
-  // Write ports, the sweep clears both banks
+  // Write ports, the sweep clears both banks and a write-back goes ahead of
+  // the engine
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      fwd_wen[bank] = i_init || (eng_wen && (eng_waddr[0] == 1'(bank)));
+      fwd_wen[bank] = i_init || (wb_wen && (s1_addr[0] == 1'(bank)))
+          || (eng_wen && (eng_waddr[0] == 1'(bank)));
     end
-    fwd_waddr = i_init ? i_init_addr : eng_waddr[WORD_ADDR_W-1:1];
-    fwd_wdata = i_init ? '0 : eng_wdata;
+    if (i_init) begin
+      fwd_waddr = i_init_addr;
+      fwd_wdata = '0;
+    end else if (wb_wen) begin
+      fwd_waddr = s1_addr[WORD_ADDR_W-1:1];
+      fwd_wdata = wb_wdata;
+    end else begin
+      fwd_waddr = eng_waddr[WORD_ADDR_W-1:1];
+      fwd_wdata = eng_wdata;
+    end
+  end
+
+  // A read of the row being written returns undefined data, so the reader
+  // takes the written word, kept for one cycle, instead.
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      clash_nxt[bank] = fwd_ren[bank] && fwd_wen[bank] && (fwd_raddr[bank] == fwd_waddr);
+      read_word[bank] = clash_r[bank] ? written_r : fwd_rdata[bank];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clash_r <= '0;
+    end else begin
+      clash_r <= clash_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    written_r <= fwd_wdata;
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     tio_ram_1r1w #(
       .DEPTH(BANK_ROWS),
-      .WIDTH(MAP_WORD_W)
+      .WIDTH(WORD_W)
     ) u_fwd (
       .i_clk  (i_clk),
       .i_ren  (fwd_ren[bank]),
@@ -157,7 +202,13 @@ module tio_ingress
     );
   end
 
-  tio_remap u_remap (
+  tio_remap #(
+    .WORD_ADDR_W(WORD_ADDR_W),
+    .ENTRY_W    (ENTRY_W),
+    .WORD_W     (WORD_W),
+    .ENTRY_POS_W(ENTRY_POS_W),
+    .NUM_BANKS  (NUM_BANKS)
+  ) u_remap (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_init        (i_init),
@@ -177,18 +228,21 @@ module tio_ingress
     .o_ctl_req     (ctl_req),
     .o_ctl_word    (ctl_word),
     .i_ctl_grant   (ctl_grant),
-    .i_fwd_rdata   (fwd_rdata),
+    .i_fwd_rdata   (read_word),
     .o_bubble      (bubble),
     .o_fwd_wen     (eng_wen),
     .o_fwd_waddr   (eng_waddr),
     .o_fwd_wdata   (eng_wdata),
+    .i_wb_wen      (wb_wen),
+    .i_wb_word     (s1_addr),
+    .i_wb_pos      (s1_pos),
     .o_window      (window),
     .o_window_hit  (window_hit),
+    .o_window_call (window_call),
     .o_call_map    (call_map),
     .o_call_slot   (call_slot),
     .o_call_kset   (call_kset),
-    .o_fix_valid   (fix_valid),
-    .o_fix_word    (fix_word),
+    .o_call_fresh  (call_fresh),
     .o_mark_valid  (mark_valid),
     .o_mark        (mark)
   );
@@ -216,57 +270,52 @@ module tio_ingress
   end
 
   // Map entry
-  assign s1_word = fwd_rdata[s1_instr_r[ENTRY_POS_W]];
-  assign s1_pos = s1_instr_r[ENTRY_POS_W-1:0];
-  assign s1_entry = fix_valid ? fix_word[s1_pos*MAP_ENTRY_W+:MAP_ENTRY_W]
-                              : s1_word[s1_pos*MAP_ENTRY_W+:MAP_ENTRY_W];
+  assign s1_addr  = s1_instr_r[INSTR_W-1:ENTRY_POS_W];
+  assign s1_word  = read_word[s1_addr[0]];
+  assign s1_pos   = s1_instr_r[ENTRY_POS_W-1:0];
+  assign s1_entry = s1_word[s1_pos*ENTRY_W+:ENTRY_W];
 
   // Between the boundary and the landing of the writes the memory still holds
-  // the old mapping, so the call is applied here. The only other entry that
-  // changes is the old occupant of the call's slot, which is the one entry
-  // that still names that slot.
+  // the old mapping, so the call is applied here. The call's instrument takes
+  // the call's entry, with the fresh bit from the engine, until its own word
+  // is written. The only other entry that changes is the old occupant of the
+  // call's slot, which is the one entry that still names that slot.
   always_comb begin
     s1_mapped = s1_entry[ENTRY_VALID_BIT];
+    s1_fresh  = s1_entry[ENTRY_FRESH_BIT];
     s1_slot   = s1_entry[ENTRY_SLOT_LSB+:SLOT_W];
     s1_kset   = s1_entry[ENTRY_KSET_LSB+:KSET_W];
-    if (window && window_hit) begin
+    if (window_call) begin
       s1_mapped = call_map;
+      s1_fresh  = call_fresh;
       s1_slot   = call_slot;
       s1_kset   = call_kset;
-    end else if (window && call_map && (s1_slot == call_slot)) begin
+    end else if (window && !window_hit && call_map && (s1_slot == call_slot)) begin
       s1_mapped = 1'b0;
     end
     s1_mapped = s1_mapped && s1_valid_r;
+    s1_fresh  = s1_fresh && s1_mapped;
   end
 
-  // Fresh bits
-  assign s1_fresh = s1_mapped
-      && (fresh_r[s1_slot] || (mark.enter_valid && (mark.enter_slot == s1_slot)));
+  // Fresh write-back
+  assign wb_wen = s1_fresh && !window_call;
 
-  assign fresh_set_slot = i_init ? slot_t'(i_init_addr) : mark.enter_slot;
-
-  // The reset sweep sets every fresh bit, so the bits need no reset of their
-  // own and share the set decoder with the enter marker.
   always_comb begin
-    fresh_nxt = fresh_r;
-    if (i_init || mark.enter_valid) begin
-      fresh_nxt[fresh_set_slot] = 1'b1;
-    end
-    if (s1_mapped) begin
-      fresh_nxt[s1_slot] = 1'b0;
-    end
+    wb_wdata = s1_word;
+    wb_wdata[s1_pos*ENTRY_W+ENTRY_FRESH_BIT] = 1'b0;
   end
 
-  always_ff @(posedge i_clk) begin
-    fresh_r <= fresh_nxt;
-  end
-
-  // Unmapped count
+  // Unmapped count, one cycle behind the drop to keep the map lookup out of
+  // the carry chain
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      dropped_r  <= 1'b0;
       unmapped_r <= '0;
-    end else if (s1_valid_r && !s1_mapped) begin
-      unmapped_r <= unmapped_r + 1'b1;
+    end else begin
+      dropped_r <= s1_valid_r && !s1_mapped;
+      if (dropped_r) begin
+        unmapped_r <= unmapped_r + 1'b1;
+      end
     end
   end
 
@@ -353,9 +402,16 @@ module tio_ingress
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mark.enter_valid || mark.leave_valid |-> mark_valid);
 
-  // Bypass and collisions
-  a_window_fix :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) fix_valid |-> window);
+  // Write-backs and collisions
+  a_one_writer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(wb_wen && eng_wen));
+  a_wb_not_in_sweep :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |-> !wb_wen && !eng_wen);
+  a_wb_clash_recorded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    wb_wen && accept && (in_word == s1_addr) |-> clash_nxt[s1_addr[0]]);
+  a_call_entry_in_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) window_call |-> window && window_hit);
   a_unmapped_step :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unmapped_count != $past(
       o_unmapped_count

@@ -1,13 +1,17 @@
 // Remap engine of the ingress. A map call is latched, and the reverse map
 // entry of its slot and the forward word of its instrument are read back,
 // taking forward read cycles that the event stream leaves free. From the batch
-// boundary on, the ingress maps events through the call itself. Once the
+// boundary on, the ingress maps events through the call itself, and the engine
+// hands out the new instrument's fresh bit until its word is written. Once the
 // markers are out, the engine writes both maps, then reads, clears and writes
 // back the old occupant's word if that lies elsewhere.
 module tio_remap
   import tio_pkg::*;
 #(
   parameter int unsigned WORD_ADDR_W = $clog2(MAP_WORDS),
+  parameter int unsigned ENTRY_W     = MAP_ENTRY_W + 1,
+  parameter int unsigned WORD_W      = MAP_ENTRIES_PER_WORD * ENTRY_W,
+  parameter int unsigned ENTRY_POS_W = $clog2(MAP_ENTRIES_PER_WORD),
   parameter int unsigned NUM_BANKS   = 2,
   parameter int unsigned BUBBLE_WAIT = 64
 ) (
@@ -37,34 +41,37 @@ module tio_remap
   input instr_t i_accept_instr,
 
   // Forward map control reads
-  output logic                                   o_ctl_req,
-  output logic [WORD_ADDR_W-1:0]                 o_ctl_word,
-  input  logic                                   i_ctl_grant,
-  input  logic [  NUM_BANKS-1:0][MAP_WORD_W-1:0] i_fwd_rdata,
-  output logic                                   o_bubble,
+  output logic                               o_ctl_req,
+  output logic [WORD_ADDR_W-1:0]             o_ctl_word,
+  input  logic                               i_ctl_grant,
+  input  logic [  NUM_BANKS-1:0][WORD_W-1:0] i_fwd_rdata,
+  output logic                               o_bubble,
 
-  // Forward map writes
+  // Forward map writes, held off by a fresh write-back
   output logic                   o_fwd_wen,
   output logic [WORD_ADDR_W-1:0] o_fwd_waddr,
-  output logic [ MAP_WORD_W-1:0] o_fwd_wdata,
+  output logic [     WORD_W-1:0] o_fwd_wdata,
+  input  logic                   i_wb_wen,
+  input  logic [WORD_ADDR_W-1:0] i_wb_word,
+  input  logic [ENTRY_POS_W-1:0] i_wb_pos,
 
   // For the event in stage 1
-  output logic                     o_window,
-  output logic                     o_window_hit,
-  output logic                     o_call_map,
-  output slot_t                    o_call_slot,
-  output kset_t                    o_call_kset,
-  output logic                     o_fix_valid,
-  output logic    [MAP_WORD_W-1:0] o_fix_word,
-  output logic                     o_mark_valid,
-  output marker_t                  o_mark
+  output logic    o_window,
+  output logic    o_window_hit,
+  output logic    o_window_call,
+  output logic    o_call_map,
+  output slot_t   o_call_slot,
+  output kset_t   o_call_kset,
+  output logic    o_call_fresh,
+  output logic    o_mark_valid,
+  output marker_t o_mark
 );
 
-  // Forward entry {valid, slot, kset}
+  // Forward entry {valid, fresh, slot, kset}
   localparam int unsigned ENTRY_KSET_LSB = 0;
   localparam int unsigned ENTRY_SLOT_LSB = ENTRY_KSET_LSB + KSET_W;
-  localparam int unsigned ENTRY_VALID_BIT = ENTRY_SLOT_LSB + SLOT_W;
-  localparam int unsigned ENTRY_POS_W = $clog2(MAP_ENTRIES_PER_WORD);
+  localparam int unsigned ENTRY_FRESH_BIT = ENTRY_SLOT_LSB + SLOT_W;
+  localparam int unsigned ENTRY_VALID_BIT = ENTRY_FRESH_BIT + 1;
 
   // Reverse entry {valid, kset, instr}
   localparam int unsigned RMAP_INSTR_LSB = 0;
@@ -83,9 +90,9 @@ module tio_remap
   localparam logic [STATE_W-1:0] ST_READ_OLD = 3'd5;
   localparam logic [STATE_W-1:0] ST_WRITE_OLD = 3'd6;
 
-  function automatic logic [MAP_ENTRY_W-1:0] entry_of(input logic [MAP_WORD_W-1:0] word,
-                                                      input logic [ENTRY_POS_W-1:0] pos);
-    return word[pos*MAP_ENTRY_W+:MAP_ENTRY_W];
+  function automatic logic [ENTRY_W-1:0] entry_of(input logic [WORD_W-1:0] word,
+                                                  input logic [ENTRY_POS_W-1:0] pos);
+    return word[pos*ENTRY_W+:ENTRY_W];
   endfunction
 
   logic [STATE_W-1:0] state_r;
@@ -107,10 +114,14 @@ module tio_remap
   logic rev_rd_r;
   logic rev_known_r;
   logic rev_known_nxt;
-  logic [RMAP_ENTRY_W-1:0] old_rmap_r;
-  logic [RMAP_ENTRY_W-1:0] old_rmap_nxt;
-  logic [MAP_WORD_W-1:0] word_r;
-  logic [MAP_WORD_W-1:0] word_nxt;
+  logic old_valid_r;
+  logic old_valid_nxt;
+  instr_t old_instr_r;
+  instr_t old_instr_nxt;
+  logic [WORD_W-1:0] word_r;
+  logic [WORD_W-1:0] word_nxt;
+  logic word_old;
+  logic [WORD_ADDR_W-1:0] word_addr;
   logic got_r;
   logic got_nxt;
   logic [WAIT_W-1:0] wait_r;
@@ -125,22 +136,30 @@ module tio_remap
   instr_t old_instr;
   logic [ENTRY_POS_W-1:0] old_pos;
   logic [WORD_ADDR_W-1:0] old_addr;
-  logic [WORD_ADDR_W-1:0] accept_addr;
   logic old_other;
   logic old_shares_word;
   logic old_needs_word;
-  logic [MAP_ENTRY_W-1:0] old_entry;
+  logic [ENTRY_W-1:0] old_entry;
   logic old_clear;
-  logic [MAP_ENTRY_W-1:0] new_entry;
+  logic [ENTRY_W-1:0] new_entry;
   logic slot_freed;
-  logic [MAP_WORD_W-1:0] word_write;
+  logic [WORD_W-1:0] word_write;
+  logic write_go;
+  logic new_landed;
+
+  // Fresh bit of the new instrument until its word is written
+  logic taken_r;
+  logic taken_nxt;
+  logic call_taken;
+  logic new_moves;
+  logic new_fresh;
 
   // Markers
   logic marks_done_r;
   logic marks_done_nxt;
   logic new_now_valid;
-  logic [MAP_WORD_W-1:0] new_now_word;
-  logic [MAP_ENTRY_W-1:0] new_now;
+  logic [WORD_W-1:0] new_now_word;
+  logic [ENTRY_W-1:0] new_now;
   logic mark_emit;
   logic mark_enter;
   logic mark_leave;
@@ -159,7 +178,7 @@ module tio_remap
   // Stage 1 tags
   logic window_r;
   logic window_hit_r;
-  logic fix_r;
+  logic early_r;
 
   assign start = i_map_valid && (state_r == ST_IDLE);
 
@@ -167,16 +186,15 @@ module tio_remap
   assign new_instr = call_r.instr;
   assign new_pos = new_instr[ENTRY_POS_W-1:0];
   assign new_addr = new_instr[INSTR_W-1:ENTRY_POS_W];
-  assign old_instr = old_rmap_r[RMAP_INSTR_LSB+:INSTR_W];
+  assign old_instr = old_instr_r;
   assign old_pos = old_instr[ENTRY_POS_W-1:0];
   assign old_addr = old_instr[INSTR_W-1:ENTRY_POS_W];
-  assign accept_addr = i_accept_instr[INSTR_W-1:ENTRY_POS_W];
-  assign old_other = call_r.map && old_rmap_r[RMAP_VALID_BIT] && (old_instr != new_instr);
+  assign old_other = call_r.map && old_valid_r && (old_instr != new_instr);
   assign old_shares_word = old_addr == new_addr;
   assign old_needs_word = old_other && !old_shares_word;
 
-  // The word register holds the new instrument's word until that word is
-  // written, then the old occupant's word.
+  // The word register holds the new instrument's word as it was before the
+  // call until the old occupant's word is read into it.
   assign new_entry = entry_of(word_r, new_pos);
   assign old_entry = entry_of(word_r, old_pos);
   assign slot_freed = new_entry[ENTRY_VALID_BIT]
@@ -188,13 +206,19 @@ module tio_remap
   always_comb begin
     word_write = word_r;
     if (old_clear) begin
-      word_write[old_pos*MAP_ENTRY_W+:MAP_ENTRY_W] = '0;
+      word_write[old_pos*ENTRY_W+:ENTRY_W] = '0;
     end
     if (state_r == ST_WRITE_NEW) begin
-      word_write[new_pos*MAP_ENTRY_W+:MAP_ENTRY_W] =
-          call_r.map ? {1'b1, call_r.slot, call_r.kset} : '0;
+      word_write[new_pos*ENTRY_W+:ENTRY_W] =
+          call_r.map ? {1'b1, new_fresh && !call_taken, call_r.slot, call_r.kset} : '0;
     end
   end
+
+  // A fresh write-back owns the write port in its cycle, so the engine
+  // retries its write in the next one.
+  assign write_go = !i_wb_wen;
+  assign new_landed = ((state_r == ST_WRITE_NEW) && write_go) || (state_r == ST_WRITE_SLOT)
+      || (state_r == ST_READ_OLD) || (state_r == ST_WRITE_OLD);
 
   // Control reads, the first one in the cycle of the call
   always_comb begin
@@ -227,11 +251,12 @@ module tio_remap
     end
   end
 
-  // Read results and written words
+  // Read results
   always_comb begin
     new_known_nxt = new_known_r;
     rev_known_nxt = rev_known_r;
-    old_rmap_nxt  = old_rmap_r;
+    old_valid_nxt = old_valid_r;
+    old_instr_nxt = old_instr_r;
     word_nxt      = word_r;
     if (start) begin
       new_known_nxt = 1'b0;
@@ -239,7 +264,8 @@ module tio_remap
     end
     if (rev_rd_r) begin
       rev_known_nxt = 1'b1;
-      old_rmap_nxt  = rev_rdata;
+      old_valid_nxt = rev_rdata[RMAP_VALID_BIT];
+      old_instr_nxt = rev_rdata[RMAP_INSTR_LSB+:INSTR_W];
     end
     if (got_r && (state_r == ST_READ)) begin
       new_known_nxt = 1'b1;
@@ -248,18 +274,29 @@ module tio_remap
     if (got_r && (state_r == ST_READ_OLD)) begin
       word_nxt = i_fwd_rdata[old_addr[0]];
     end
-    if ((state_r == ST_WRITE_NEW) || (state_r == ST_WRITE_OLD)) begin
-      word_nxt = word_write;
+
+    // A fresh write-back into the held word is copied, or the engine's own
+    // write would set the bit again.
+    if (i_wb_wen && (i_wb_word == word_addr)) begin
+      word_nxt[i_wb_pos*ENTRY_W+ENTRY_FRESH_BIT] = 1'b0;
     end
   end
+
+  assign word_old = (got_r && (state_r == ST_READ_OLD)) || (state_r == ST_WRITE_OLD);
+  assign word_addr = word_old ? old_addr : new_addr;
+
+  // New instrument's fresh bit
+  assign new_moves = !new_now[ENTRY_VALID_BIT] || (new_now[ENTRY_SLOT_LSB+:SLOT_W] != call_r.slot);
+  assign new_fresh = call_r.map && (new_moves || new_now[ENTRY_FRESH_BIT]) && !taken_r;
+  assign call_taken = early_r && window_hit_r && call_r.map;
+  assign taken_nxt = !start && (taken_r || call_taken);
 
   // Markers
   assign new_now_valid = new_known_r || (got_r && (state_r == ST_READ));
   assign new_now_word = new_known_r ? word_r : i_fwd_rdata[new_addr[0]];
   assign new_now = entry_of(new_now_word, new_pos);
   assign mark_emit = (state_r != ST_IDLE) && applied_s1_r && !marks_done_r && new_now_valid;
-  assign mark_enter = call_r.map
-      && !(new_now[ENTRY_VALID_BIT] && (new_now[ENTRY_SLOT_LSB+:SLOT_W] == call_r.slot));
+  assign mark_enter = call_r.map && new_moves;
   assign mark_leave = new_now[ENTRY_VALID_BIT]
       && (!call_r.map || (new_now[ENTRY_SLOT_LSB+:SLOT_W] != call_r.slot));
 
@@ -293,7 +330,9 @@ module tio_remap
         end
       end
       ST_WRITE_NEW: begin
-        state_nxt = ST_WRITE_SLOT;
+        if (write_go) begin
+          state_nxt = ST_WRITE_SLOT;
+        end
       end
       ST_WRITE_SLOT: begin
         state_nxt = old_needs_word ? ST_READ_OLD : ST_IDLE;
@@ -304,7 +343,9 @@ module tio_remap
         end
       end
       ST_WRITE_OLD: begin
-        state_nxt = ST_IDLE;
+        if (write_go || !old_clear) begin
+          state_nxt = ST_IDLE;
+        end
       end
       default: begin
         state_nxt = ST_IDLE;
@@ -327,7 +368,8 @@ module tio_remap
   end
 
   // Forward writes
-  assign o_fwd_wen = (state_r == ST_WRITE_NEW) || ((state_r == ST_WRITE_OLD) && old_clear);
+  assign o_fwd_wen = write_go
+      && ((state_r == ST_WRITE_NEW) || ((state_r == ST_WRITE_OLD) && old_clear));
   assign o_fwd_waddr = (state_r == ST_WRITE_OLD) ? old_addr : new_addr;
   assign o_fwd_wdata = word_write;
 
@@ -396,7 +438,8 @@ module tio_remap
       marks_done_r <= 1'b0;
       csr_rd_r     <= 1'b0;
       window_r     <= 1'b0;
-      fix_r        <= 1'b0;
+      early_r      <= 1'b0;
+      taken_r      <= 1'b0;
     end else begin
       state_r      <= state_nxt;
       batch_open_r <= batch_open_nxt;
@@ -411,7 +454,8 @@ module tio_remap
       marks_done_r <= marks_done_nxt;
       csr_rd_r     <= csr_rd;
       window_r     <= i_accept && applied_r;
-      fix_r        <= i_accept && o_fwd_wen && (accept_addr == o_fwd_waddr);
+      early_r      <= i_accept && applied_r && !new_landed;
+      taken_r      <= taken_nxt;
     end
   end
 
@@ -419,7 +463,8 @@ module tio_remap
   always_ff @(posedge i_clk) begin
     call_r       <= call_nxt;
     word_r       <= word_nxt;
-    old_rmap_r   <= old_rmap_nxt;
+    old_valid_r  <= old_valid_nxt;
+    old_instr_r  <= old_instr_nxt;
     window_hit_r <= i_accept_instr == call_r.instr;
   end
 
@@ -427,14 +472,11 @@ module tio_remap
   assign o_bubble = bubble_r;
   assign o_window = window_r;
   assign o_window_hit = window_hit_r;
+  assign o_window_call = early_r && window_hit_r;
   assign o_call_map = call_r.map;
   assign o_call_slot = call_r.slot;
   assign o_call_kset = call_r.kset;
-
-  // A collision reads the word just written, which the word register holds
-  // for one more cycle.
-  assign o_fix_valid = fix_r;
-  assign o_fix_word = word_r;
+  assign o_call_fresh = new_fresh;
 
 `ifndef SYNTHESIS
   // Register unit contract
@@ -467,6 +509,17 @@ module tio_remap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |-> !o_fwd_wen && !eng_rev_wr);
   a_no_busy_call_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |-> state_r == ST_IDLE);
+
+  // Fresh bit of the new instrument
+  a_write_port_shared :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_fwd_wen |-> !i_wb_wen);
+  a_call_word_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_window_call |-> new_now_valid
+      && ((state_r == ST_READ) || (state_r == ST_HOLD) || (state_r == ST_WRITE_NEW)));
+  a_call_fresh_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_window_call && o_call_fresh |=> !o_call_fresh);
 
   // Control reads
   a_bubble_single :
