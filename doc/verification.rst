@@ -595,6 +595,6 @@ model:
        register and memory values.
      - Tracker only.
 
-Not covered yet: more than one core (arbitration, priorities and aging,
-credit overflow), configuration writes other than kernel sets during traffic
-and queue drops with several cores.
+The eight-core tests above cover arbitration, aging, credit overflow and
+drops with several cores. Configuration writes other than kernel sets and
+subscriptions are not made during traffic by any test yet.
