@@ -47,8 +47,8 @@ module tio_ingress
 
   // Forward entry {valid, fresh, slot, kset}. The fresh bit takes one of the
   // spare bits of the 64-bit macro words, so four entries still fit a word.
-  localparam int unsigned ENTRY_W = MAP_ENTRY_W + 1;
-  localparam int unsigned WORD_W = MAP_WORD_W + MAP_ENTRIES_PER_WORD;
+  localparam int unsigned ENTRY_W = MAP_ENTRY_W;
+  localparam int unsigned WORD_W = MAP_WORD_W;
   localparam int unsigned ENTRY_KSET_LSB = 0;
   localparam int unsigned ENTRY_SLOT_LSB = ENTRY_KSET_LSB + KSET_W;
   localparam int unsigned ENTRY_FRESH_BIT = ENTRY_SLOT_LSB + SLOT_W;

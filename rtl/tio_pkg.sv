@@ -17,7 +17,8 @@ package tio_pkg;
   // Map
   localparam int unsigned NUM_KSETS = 8;
   localparam int unsigned KSET_W = 3;
-  localparam int unsigned MAP_ENTRY_W = 1 + SLOT_W + KSET_W;
+  // Forward map entry: valid, fresh, slot, kernel set
+  localparam int unsigned MAP_ENTRY_W = 2 + SLOT_W + KSET_W;
   localparam int unsigned MAP_ENTRIES_PER_WORD = 4;
   localparam int unsigned MAP_WORD_W = MAP_ENTRIES_PER_WORD * MAP_ENTRY_W;
   localparam int unsigned MAP_WORDS = NUM_INSTR / MAP_ENTRIES_PER_WORD;

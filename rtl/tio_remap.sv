@@ -9,7 +9,7 @@ module tio_remap
   import tio_pkg::*;
 #(
   parameter int unsigned WORD_ADDR_W = $clog2(MAP_WORDS),
-  parameter int unsigned ENTRY_W     = MAP_ENTRY_W + 1,
+  parameter int unsigned ENTRY_W     = MAP_ENTRY_W,
   parameter int unsigned WORD_W      = MAP_ENTRIES_PER_WORD * ENTRY_W,
   parameter int unsigned ENTRY_POS_W = $clog2(MAP_ENTRIES_PER_WORD),
   parameter int unsigned NUM_BANKS   = 2,
