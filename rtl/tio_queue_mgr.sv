@@ -57,6 +57,7 @@ module tio_queue_mgr
   localparam int unsigned MARK_ITEMS = 2 * MARK_DEPTH;
   localparam int unsigned ITEM_LEAVE = 0;
   localparam int unsigned ITEM_ENTER = 1;
+  localparam int unsigned SUB_MACRO_BITS = 4096;
 
   typedef logic [SLOT_BITS-1:0] lane_slot_t;
 
@@ -185,21 +186,22 @@ module tio_queue_mgr
 
   always_comb begin
     if (i_init) begin
-      sub_addr  = i_init_addr[SLOT_BITS-1:0];
-      sub_wdata = '0;
+      sub_addr = i_init_addr[SLOT_BITS-1:0];
     end else if (i_job_valid) begin
-      sub_addr  = job_arrival_slot;
-      sub_wdata = '0;
+      sub_addr = job_arrival_slot;
     end else begin
-      sub_addr  = i_sub_slot[SLOT_BITS-1:0];
-      sub_wdata = i_sub_wdata;
+      sub_addr = i_sub_slot[SLOT_BITS-1:0];
     end
   end
 
+  assign sub_wdata = i_init ? '0 : i_sub_wdata;
+
+  // The full-size memory is exactly one macro, which the wrapper's size rule
+  // would leave in flops.
   tio_ram_1rw #(
     .DEPTH    (NUM_SLOTS),
     .WIDTH    (NUM_CORES),
-    .USE_MACRO(1'b1)
+    .USE_MACRO(NUM_SLOTS * NUM_CORES >= SUB_MACRO_BITS)
   ) u_sub (
     .i_clk  (i_clk),
     .i_en   (sub_en),
