@@ -10,3 +10,4 @@ dv/tb/tio_tb_tests.sv
 dv/tb/tb.sv
 dv/model/tio_model.c
 dv/model/tio_arb_model.c
+dv/tb/tio_regs_header.c

@@ -1256,6 +1256,7 @@ package tio_tb_test_pkg;
 
   `include "tio_tb_tests_cores.svh"
   `include "tio_tb_tests_system.svh"
+  `include "tio_tb_tests_regs.svh"
 
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
@@ -1314,6 +1315,10 @@ package tio_tb_test_pkg;
       "reset_traffic": begin
         reset_traffic = new();
         return reset_traffic;
+      end
+      "regs_header": begin
+        test_regs_header regs_header = new();
+        return regs_header;
       end
       "cores_config": begin
         test_cores_config cores_config = new();
