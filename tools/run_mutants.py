@@ -6,6 +6,10 @@ testbench's cycle watchdog. A build error, a wall-clock time-out, a line that
 no longer holds the old text and a row without a test are no kill. Each named
 test must pass on the unchanged copy first, or its mutants are not judged.
 Survivors with a reason in the waiver column count as waived, at most two.
+
+A row whose test is eqy is an equivalent mutant. Its proof, proofs/ID.eqy next
+to the table, runs with the unchanged copy as gold/ and the mutant as gate/
+and must pass.
 """
 
 import argparse
@@ -21,6 +25,8 @@ import time
 MAX_WAIVED = 2
 RUNNER = os.path.join(os.path.dirname(os.path.abspath(__file__)), "run_tests.py")
 COPY_IGNORE = shutil.ignore_patterns(".git", "build")
+PROOF = "eqy"
+PROOF_TIMEOUT = 900
 
 
 def copy_project(root, folder):
@@ -74,11 +80,40 @@ def apply_mutant(folder, row):
     return index + 1
 
 
-def judge(row, args, root, baseline):
+def prove(row, args, root, clean):
+    """(result, detail) of the equivalence proof of one mutant."""
+    mutant_id = row["id"]
+    proof = os.path.join(os.path.dirname(args.table), "proofs", mutant_id + ".eqy")
+    if not os.path.isfile(os.path.join(clean, proof)):
+        return "no test", f"{proof} does not exist"
+    folder = os.path.join(args.build, mutant_id)
+    if os.path.exists(folder):
+        shutil.rmtree(folder)
+    os.makedirs(folder)
+    copy_project(root, os.path.join(folder, "gate"))
+    line = apply_mutant(os.path.join(folder, "gate"), row)
+    if line is None:
+        return "line gone", f"{row['file']}:{row['line']} no longer reads as the old text"
+    os.symlink(clean, os.path.join(folder, "gold"))
+    command = [PROOF, "-j", "1", "-f", os.path.join("gold", proof), "-d", "work"]
+    with open(os.path.join(folder, "eqy.log"), "w", encoding="utf-8") as log:
+        try:
+            code = subprocess.run(command, cwd=folder, stdout=log, stderr=subprocess.STDOUT,
+                                  stdin=subprocess.DEVNULL, timeout=PROOF_TIMEOUT, check=False).returncode
+        except subprocess.TimeoutExpired:
+            return "time-out", f"proof ran past {PROOF_TIMEOUT} s"
+    shutil.rmtree(os.path.join(folder, "gate", "rtl"), ignore_errors=True)
+    detail = f"({os.path.relpath(os.path.join(folder, 'eqy.log'), args.build)})"
+    return ("proved", "") if code == 0 else ("not proved", f"{PROOF} exit code {code} {detail}")
+
+
+def judge(row, args, root, baseline, clean):
     mutant_id = row["id"]
     test = row["test"].strip()
     if not test:
         return "no test", "no test named"
+    if test == PROOF:
+        return prove(row, args, root, clean)
     if baseline.get(test) != "pass":
         return "not judged", f"{test} fails without the mutant"
     folder = os.path.join(args.build, mutant_id)
@@ -127,7 +162,7 @@ def main():
 
     # Each named test on the unchanged project
     os.makedirs(args.build, exist_ok=True)
-    tests = sorted({row["test"].strip() for row in rows if row["test"].strip()})
+    tests = sorted({row["test"].strip() for row in rows if row["test"].strip() not in ("", PROOF)})
     baseline = {}
     clean = os.path.join(args.build, "clean")
     copy_project(root, clean)
@@ -138,7 +173,7 @@ def main():
                 print(f"baseline {test}: {outcome} {detail}")
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        results = list(pool.map(lambda row: judge(row, args, root, baseline), rows))
+        results = list(pool.map(lambda row: judge(row, args, root, baseline, clean), rows))
 
     counts = {}
     with open(args.results or os.path.join(args.build, "results.csv"), "w", newline="", encoding="utf-8") as handle:
@@ -149,10 +184,11 @@ def main():
             writer.writerow([row["id"], row["file"], row["line"], row["test"], result, detail])
             print(f"{row['id']:<6}{result:<12}{row['test'] or '-':<24}{row['file']}:{row['line']}  {detail}")
 
-    order = ["killed", "survived", "waived", "build error", "time-out", "line gone", "no test", "not judged"]
+    order = ["killed", "proved", "waived", "survived", "not proved", "build error", "time-out", "line gone",
+             "no test", "not judged"]
     print(", ".join(f"{counts[name]} {name}" for name in order if name in counts)
           + f" in {time.monotonic() - start:.0f} s")
-    bad = sum(counts.get(name, 0) for name in order[1:] if name != "waived")
+    bad = sum(counts.get(name, 0) for name in order[3:])
     return 1 if bad or counts.get("waived", 0) > MAX_WAIVED else 0
 
 
