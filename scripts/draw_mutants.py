@@ -12,6 +12,9 @@ row number. Rows already in the table are never changed, and their lines are
 not drawn again.
 
 Usage: draw_mutants.py --count 30 --seed 1 [--table dv/mutants/table.csv]
+
+A row whose line is gone leaves the table, and a later draw with --units and
+--kind can replace it in the same unit and group.
 """
 
 import argparse
@@ -331,6 +334,8 @@ def main():
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--table", default="dv/mutants/table.csv")
     parser.add_argument("--units", nargs="*", help="units to draw from, all if not given")
+    parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
+                        help="draw half of each group, or only one group")
     args = parser.parse_args()
 
     rows = []
@@ -352,9 +357,11 @@ def main():
         data[unit] = shuffled(lines[1], args.seed, f"{unit}:data")
     order = shuffled(sorted(chosen), args.seed, "units")
 
-    want_control = (args.count + 1) // 2
+    want_control = {"both": (args.count + 1) // 2, "control": args.count, "data": 0}[args.kind]
     control_picks, position = rotate(order, control, want_control, 0)
-    data_picks, _ = rotate(order, data, args.count - len(control_picks), position)
+    data_picks = []
+    if args.kind != "control":
+        data_picks, _ = rotate(order, data, args.count - len(control_picks), position)
     picks = [(unit, item, "control") for unit, item in control_picks]
     picks += [(unit, item, "data") for unit, item in data_picks]
     if len(picks) < args.count:
