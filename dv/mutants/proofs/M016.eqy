@@ -18,6 +18,11 @@ opt_clean
 [match *]
 gold-nomatch top_level
 
+# One partition, so that the proof sees that no level is picked without a
+# request
+[partition *]
+merge *
+
 [strategy sat]
 use sat
 depth 2
