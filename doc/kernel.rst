@@ -120,17 +120,18 @@ The core has six stages, so ``o_d_valid`` rises exactly ``KERNEL_LATENCY``
 
 Only the six-bit valid shift register is reset. The datapath registers load
 every cycle, except ``presum_r``, which loads on a job. Jobs must be at least
-two cycles apart. A second job in cycle 1 would take the pre-adders from the
-first job's ask pass and overwrite ``presum_r`` before that pass uses it.
-Back-to-back jobs two cycles apart never meet: in cycle 2 the next job's bid
-pre-add and the ask pass of the first job's multiplier stage 1 use different
-registers, and the accumulator is read for saturation in the same cycle in
-which the next bid result is written to it.
+two cycles apart. A second job in cycle 1 would find the pre-adders busy with
+the first job's ask pass and would overwrite ``presum_r`` before that pass
+reads it in cycle 2. Jobs exactly two cycles apart do not collide. The next
+job loads ``presum_r`` and ``preadd_r`` at the end of cycle 2, after the ask
+pass has read them, and its bid result is written to the accumulator at the
+end of cycle 5, when the saturation stage has already read the difference.
 
-Stage 1 has the most logic between registers: Booth selection, four levels
-of full adders and an 18-bit carry-propagate add. The output adder stage has
-the largest fan-out, because the pass select (``valid_r[4]``) drives the
-inversion of 25 products and the accumulator select.
+After synthesis the tightest stage is the output adder stage. The pass select
+(``valid_r[4]``) fans out to the inversion of 25 products and to the
+accumulator select ahead of a seven-operand 36-bit sum. Synthesis meets the
+clock there with ripple adders, so there is room to trade area for speed if
+the layout needs it.
 
 Multiplier
 ----------
