@@ -41,15 +41,20 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_figures.tcl
 # Floorplan. Units with macros get a larger core, so that their macro
 # columns fit with a channel beside each pin edge.
 export CORE_UTILIZATION ?= 50
-ifeq ($(DESIGN_NAME),tio_ingress)
-  export CORE_UTILIZATION = 30
+ifneq ($(filter $(DESIGN_NAME),tio_ingress tio_coalescer),)
+  export CORE_UTILIZATION = 20
 endif
-ifeq ($(DESIGN_NAME),tio_coalescer)
-  export CORE_UTILIZATION = 25
+
+# Every memory of these two has four row blocks per column tile, and a core
+# just over four macros tall keeps each tile in one column.
+ifeq ($(DESIGN_NAME),tio_shadow)
+  export CORE_UTILIZATION = 27
+  export CORE_ASPECT_RATIO = 0.55
 endif
-ifneq ($(filter $(DESIGN_NAME),tio_shadow tio_queue_mgr),)
-  export CORE_UTILIZATION = 33
+ifeq ($(DESIGN_NAME),tio_queue_mgr)
+  export CORE_UTILIZATION = 28
+  export CORE_ASPECT_RATIO = 0.53
 endif
-export CORE_ASPECT_RATIO = 1
+export CORE_ASPECT_RATIO ?= 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY    ?= 0.60

@@ -1,14 +1,17 @@
-# Macro columns with routing channels between their pin edges
+# Macro columns with routing channels beside their pin edges
 #
 # Every register-file and SRAM macro of the platform has all its signal pins
 # on its left edge in M4. The flow's own placer packs the macros with only
 # their halos between them, and the router then fails in those channels. We
-# stack the macros in columns instead and pair the columns back to back, so
-# that every pin edge faces a channel of 16 um:
+# stack the macros in columns instead, each with a 16 um channel on its pin
+# side:
 #
-#   channel [R0][MY] channel [R0][MY] channel ... cells
+#   channel [R0] channel [R0] channel [R0] ... cells
 #
-# A channel narrower than 14 um gets no tap cells, hence the default of 16.
+# Mirrored (MY) columns would share a channel two by two, but a third of
+# them left hundreds of spacing faults at their pins, where the power
+# straps run close to the pin edge. A channel narrower than 14 um gets no
+# tap cells, hence 16.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
@@ -21,25 +24,40 @@ set core_y1 [expr {[$core yMax] / double($dbu)}]
 lassign $::env(MACRO_PLACE_HALO) halo_x halo_y
 set channel 16.0
 
-# Tallest first, then by name, so that columns are even
+# Over a macro only M6 runs horizontally, so macros in a column are 8 um
+# apart to let wires cross the columns on M2 and M4 as well.
+set row_gap 8.0
+
+# Tallest first, so that columns are even. Within a memory, the rows of one
+# column tile go together, because their outputs meet in one read multiplexer.
+proc column_key {name} {
+  set name [string map {\\ ""} $name]
+  if {[regexp {^(.*)g_row\[([0-9]+)\]\.g_col\[([0-9]+)\](.*)$} $name -> head row col tail]} {
+    return [format "%s%04d.%04d%s" $head $col $row $tail]
+  }
+  return $name
+}
+
 set macros {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
-    lappend macros [list [$master getHeight] [$inst getName] $inst]
+    lappend macros [list [$master getHeight] [column_key [$inst getName]] $inst]
   }
 }
 set macros [lsort -index 1 $macros]
 set macros [lsort -integer -decreasing -index 0 $macros]
 
-# Fill columns from the bottom of the core
+# Fill columns from the bottom of the core, one kind of macro to a column
 set columns {}
 set column {}
+set kind ""
 set top [expr {$core_y0 + $halo_y}]
 foreach entry $macros {
   set inst [lindex $entry 2]
   set height [expr {[[$inst getMaster] getHeight] / double($dbu)}]
-  if {$column ne {} && $top + $height + $halo_y > $core_y1} {
+  set full [expr {$top + $height + $halo_y > $core_y1}]
+  if {$column ne {} && ($full || [[$inst getMaster] getName] ne $kind)} {
     lappend columns $column
     set column {}
     set top [expr {$core_y0 + $halo_y}]
@@ -48,16 +66,14 @@ foreach entry $macros {
     error "macro [$inst getName] is taller than the core"
   }
   lappend column [list $inst $top]
-  set top [expr {$top + $height + $halo_y}]
+  set kind [[$inst getMaster] getName]
+  set top [expr {$top + $height + $row_gap}]
 }
 if {$column ne {}} {
   lappend columns $column
 }
 
-# Pin edges go 20 nm past an M5 track, as in the columns that routed clean.
-# A mirrored column whose nearest track lay 36 nm inside its pin edge left
-# spacing faults at every pin, because the access vias met the macro's own
-# power straps.
+# Pin edges go 20 nm past an M5 track, as in the columns that routed clean
 set tracks [$block findTrackGrid [[ord::get_db_tech] findLayer M5]]
 lassign [$tracks getGridX] track_origin track_next
 set track_pitch [expr {$track_next - $track_origin}]
@@ -72,38 +88,19 @@ proc snap_pin_edge {edge} {
 
 # Column widths and their x positions
 set x [expr {$core_x0 + $channel}]
-set index 0
 foreach column $columns {
   set width 0.0
   foreach item $column {
     set width [expr {max($width, [[[lindex $item 0] getMaster] getWidth] / double($dbu))}]
   }
-
-  # Even columns face the channel on their left, odd ones the next channel
-  if {$index % 2 == 0} {
-    set orientation R0
-    set x [snap_pin_edge $x]
-  } else {
-    set orientation MY
-    set x [expr {[snap_pin_edge [expr {$x + $width}]] - $width}]
-  }
+  set x [snap_pin_edge $x]
   if {$x + $width + $halo_x > $core_x1} {
     error "macro columns need more than the core width of [expr {$core_x1 - $core_x0}] um"
   }
-  # Pin edges of a mirrored column line up on its right
   foreach item $column {
     lassign $item inst y
-    set inst_x $x
-    if {$orientation eq "MY"} {
-      set inst_x [expr {$x + $width - [[$inst getMaster] getWidth] / double($dbu)}]
-    }
-    place_macro -macro_name [$inst getName] -location [list $inst_x $y] -orientation $orientation
+    place_macro -macro_name [$inst getName] -location [list $x $y] -orientation R0
   }
-  if {$index % 2 == 0} {
-    set x [expr {$x + $width + $halo_x}]
-  } else {
-    set x [expr {$x + $width + $channel}]
-  }
-  incr index
+  set x [expr {$x + $width + $channel}]
 }
 puts "Placed [llength $macros] macros in [llength $columns] columns"
