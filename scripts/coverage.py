@@ -16,7 +16,6 @@ DEFAULT_TIMEOUT = 300
 PASS_LINE = "TEST PASSED"
 FAIL_MARKS = ("ERROR", "FATAL", "%Error", "%Fatal")
 C_SUFFIXES = (".c", ".cc", ".cpp")
-CODE_KINDS = ("line", "branch", "toggle", "expr", "fsm_state", "fsm_arc")
 
 
 class CoverageError(Exception):
@@ -309,19 +308,32 @@ def code_report(points, args):
     return percent(*totals[:2]), percent(*totals[2:])
 
 
+def cover_name(point):
+    """Full name of a cover property or covergroup bin, or None for code coverage."""
+    kind = point.get("t")
+    page = point.get("page", "")
+    if kind == "covergroup" or page.startswith("v_covergroup"):
+        return point.get("h", "")
+    if kind == "user" or page.startswith("v_user"):
+        name = point.get("h", "")
+        label = point.get("o", "")
+        if label and not name.endswith(label):
+            name = f"{name}.{label}"
+        return name
+    return None
+
+
 def cover_report(points, args):
-    """Prints the user cover points with their counts. Returns the required ones that were missed."""
+    """Prints the cover properties and covergroup bins with their counts. Returns the required ones missed."""
     covers = {}
     for point in points:
-        if point.get("t") in CODE_KINDS or not point.get("page", "").startswith("v_user"):
-            continue
-        name = point.get("h", "") + "." + point.get("o", "")
-        covers[name] = covers.get(name, 0) + point["count"]
-    required = [text.split()[0] for _, text in read_lines(args.cover_points)] \
-        if os.path.exists(args.cover_points) else None
-    if required is None:
+        name = cover_name(point)
+        if name is not None:
+            covers[name] = covers.get(name, 0) + point["count"]
+    if not os.path.exists(args.cover_points):
         raise CoverageError(f"cover point list {args.cover_points} does not exist")
-    print(f"{len(covers)} cover points in the testbench and RTL")
+    required = [text.split()[0] for _, text in read_lines(args.cover_points)]
+    print(f"{len(covers)} cover points and bins in the testbench and RTL")
     for name in sorted(covers):
         print(f"{covers[name]:>10}  {name}")
     missed = []
