@@ -598,3 +598,91 @@ model:
 The eight-core tests above cover arbitration, aging, credit overflow and
 drops with several cores. Configuration writes other than kernel sets and
 subscriptions are not made during traffic by any test yet.
+
+Mutants
+-------
+
+``make mutants`` checks that the tests notice small faults in the RTL. Each
+row of ``dv/mutants/table.csv`` holds one fault as the old and the new text of
+one line, with the unit, the operator and the test that should catch it. The
+runner in ``tools/`` copies the project, changes that line in the copy and
+runs the test in the event-driven simulator. A failing test is a kill, whether
+the model, a check of the test, an assertion or the cycle watchdog reports it.
+A build error or a wall-clock time-out is not. Every named test must first pass
+on the unchanged copy. ``MUTANTS="M001 M016"`` runs part of the table, and the
+run writes ``results.csv`` next to the copies.
+
+The rows are drawn by ``scripts/draw_mutants.py``. A unit is a module that
+``tio_obt`` instantiates, together with the modules below it, so the eight
+units match the block diagram. Simulation-only checks, declarations and
+functions that only size the logic are left out. A line counts as control
+when it decides something (``if``, ``case``, a comparison or a logical
+operator) or drives a one-bit signal, a handshake, a state, a pointer or a
+counter, and as datapath otherwise. Each unit's two groups are shuffled with
+``shuf`` from a stream fixed by the seed. Control rows are taken one unit at a
+time in a shuffled unit order, and datapath rows carry on with the same
+rotation, so every unit has a share and half of the rows are control. A line
+gets the first of these operators that applies, starting at one that turns
+with the row number: swap ``==`` and ``!=``, swap ``&&`` and ``||``, invert an
+``if``, off by one (a relational operator or a ``+ 1``), flip a constant bit,
+drop a term, swap ``+`` and ``-``.
+
+The table is committed before any run. A row leaves it only when its line no
+longer builds or is gone, and later draws only add rows. The runner follows a
+line that moved as long as its old text occurs exactly once in the file. The
+first draw (``--count 30 --seed 1``) gave M001 to M030. M020 and M025 left the
+table when the forward map entries and the subscription write path were
+rewritten, and M031 and M032 replaced them as datapath rows of the same two
+units (``--count 2 --seed 2 --units ingress queue_mgr --kind data``).
+
+A survivor gets a test that kills it, an equivalence proof, or one of at most
+two waivers with a reason. For an equivalent mutant the test column reads
+``eqy`` and ``dv/mutants/proofs/<id>.eqy`` proves the changed module equal to
+the original, reading the original as ``gold/`` and the copy as ``gate/``.
+The signal that the fault changes is left unmatched, so the proof compares
+everything that uses it.
+
+The first run killed 24 of the 30 rows. Each of the six survivors was then run
+against every test of the list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 40 50
+
+   * - Row
+     - Fault
+     - Outcome
+   * - M013
+     - The shadow writes back a row for an unmapped beat.
+     - The row written is that of slot 0, the slot field of an empty map
+       entry, and only a later event of that slot shows it. ``unmapped`` does
+       not get there, ``reset_full`` kills it (also ``random_system`` and
+       ``throughput``).
+   * - M016
+     - The arbiter's top level defaults to 3 instead of 0.
+     - Equivalent. Without a request no level has a pick, so the grant and
+       the pointers never see the default.
+   * - M019
+     - The ``RMAP`` offset no longer subtracts the base address.
+     - Equivalent. The base 0x1000 has no bit in the slot index field (bits
+       10 to 2).
+   * - M025
+     - The subscription memory's write data is all ones in a job cycle.
+     - Equivalent, since the memory never writes in a job cycle. The proof
+       passed once, and then the row left the table with its line.
+   * - M028
+     - The remap engine's wait count runs down instead of up.
+     - The engine asks for a bubble after two waiting cycles instead of 64,
+       and ``o_s_tready`` falls. ``remap_back_to_back`` kills it (also
+       ``throughput``).
+   * - M030
+     - The descriptor allocation register resets to 3.
+     - Waived. The descriptor count stays three too high, so an overloaded
+       input stalls at 146 open batch descriptors instead of 149. Traffic
+       within the rate rule keeps at most 17 open in ``throughput``, and the
+       interface specification leaves the stall point free (section Errors
+       and limits).
+
+With the table as committed, the run ends with 27 rows killed, 2 proved
+equivalent and 1 waived, in about 4.5 minutes with four jobs on a loaded
+machine. No mutant showed a fault in the design.
