@@ -654,9 +654,9 @@ against every test of the list.
      - Outcome
    * - M013
      - The shadow writes back a row for an unmapped beat.
-     - The row written is that of slot 0, the slot field of an empty map
-       entry, and only a later event of that slot shows it. ``unmapped`` does
-       not get there, ``reset_full`` kills it (also ``random_system`` and
+     - The beat writes the row that its map entry names (slot 0 for an empty
+       entry), and only a later event of that slot shows it. ``unmapped``
+       does not get there, ``reset_full`` kills it (also ``random_system`` and
        ``throughput``).
    * - M016
      - The arbiter's top level defaults to 3 instead of 0.
