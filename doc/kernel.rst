@@ -41,7 +41,7 @@ stage saturates the difference to 32 bits.
                mux ── pre-adders ── 14 multipliers ── output adders ── acc ── saturate ── o_d
    i_job_ask ─ ask_r ┘  (14 x 24)    (24 x 14, 2 stages)   (5 x 36)    (5 x 36)   (5 x 32)
                                            │
-   i_job_kset ── set table ── presum_r ────┘
+   i_job_kset ── set table (memory, output held) ┘
 
 The arithmetic is exact. A level is unsigned 20 bits, and the widest pre-add
 (x8 - x4 - x5 - x6 - x7) needs 23 bits signed, so the 24-bit operand has a bit
@@ -90,8 +90,8 @@ The core has six stages, so ``o_d_valid`` rises exactly ``KERNEL_LATENCY``
    * - 0
      - table read, pre-add of ``i_job_bid``
      -
-     - ``presum_r`` (14 x 14, held until the next job), ``ask_r`` (9 x 20),
-       ``preadd_r`` (14 x 24)
+     - set table output (178 bits, held until the next job's read),
+       ``ask_r`` (9 x 20), ``preadd_r`` (14 x 24)
    * - 1
      - multiplier stage 1
      - pre-add of ``ask_r``
@@ -157,8 +157,12 @@ Pre-sums and the set table
 --------------------------
 
 ``tio_kernel_presum`` forms the fourteen pre-sums of a set as it is written.
-The table keeps eight sets in flops, each pre-sum at the width its sum needs
-(178 bits per set instead of 196).
+The table keeps eight sets in a register-file memory, each pre-sum at the
+width its sum needs (178 bits per set instead of 196). In flops the table and
+its read select took about 4,800 cells, four times the area of the macro rows.
+A job reads its set's row in its own cycle, and the memory's output register
+holds the row for both passes, because the next job reads no earlier than two
+cycles later.
 
 .. include:: kernel_matrices.rst
 
@@ -168,9 +172,11 @@ every job of an unwritten set gives d_j = 0.
 
 A set write takes effect at the end of its cycle. A job in the same cycle as
 the write still reads the old pre-sums, and a job in any later cycle reads
-the new ones. The job copies its pre-sums into ``presum_r`` in its own cycle
-and both passes use that copy, so a write can never give a job's bid and ask
-passes different weights. For example, with a job in cycle 10 and a write to
+the new ones. Reading the row being written would return undefined data, so a
+write that meets a job's read is held for one cycle, in which no job can
+come. Set writes come from register writes and are never in consecutive
+cycles. Both passes of a job use the row held on the memory's output, so a
+write can never give a job's bid and ask passes different weights. For example, with a job in cycle 10 and a write to
 the same set in cycle 11 (between the job's two passes), the job uses the old
 weights for both sides and a job in cycle 12 uses the new ones.
 

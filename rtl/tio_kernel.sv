@@ -1,7 +1,8 @@
 // Depth kernel: scores a job's bid and ask levels with its kernel set.
 // A set write forms the fourteen weight pre-sums once and stores them in the
-// set table. A job reads its set's pre-sums in its own cycle, and the core
-// holds them for both passes, so a write never splits a job.
+// set table, a small register-file memory. A job reads its set's row in its
+// own cycle, and the memory holds the row on its output for both passes,
+// because the next job reads no earlier than two cycles later.
 module tio_kernel
   import tio_pkg::*;
 (
@@ -47,17 +48,47 @@ module tio_kernel
   typedef logic [NUM_PRESUMS-1:0][PRESUM_W-1:0] presums_t;
   typedef logic [STORED_W-1:0] stored_t;
 
+  logic                     held_valid_r;
+  kset_t                    held_sel_r;
+  weights_t                 held_weights_r;
+  logic                     table_wen;
+  kset_t                    table_wsel;
+  weights_t                 table_weights;
   presums_t                 wr_presums;
   stored_t                  wr_stored;
-  stored_t                  table_r     [NUM_KSETS];
   logic     [NUM_KSETS-1:0] written_r;
+  logic                     job_written_r;
+  stored_t                  table_rdata;
   stored_t                  job_stored;
   presums_t                 job_presums;
   logic                     core_valid;
 
+  // Set writes
+  // A write that meets a job's table read is held for one cycle, because
+  // reading the row being written returns undefined data. The job then uses
+  // the old set, and no job can come in the next cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_valid_r <= 1'b0;
+    end else begin
+      held_valid_r <= i_kset_wr_valid && i_job_valid;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_kset_wr_valid) begin
+      held_sel_r     <= i_kset_wr_sel;
+      held_weights_r <= i_kset_wr_weights;
+    end
+  end
+
+  assign table_wen     = held_valid_r || (i_kset_wr_valid && !i_job_valid);
+  assign table_wsel    = held_valid_r ? held_sel_r : i_kset_wr_sel;
+  assign table_weights = held_valid_r ? held_weights_r : i_kset_wr_weights;
+
   // Pre-sums of the set being written
   tio_kernel_presum u_presum (
-      .i_weights(i_kset_wr_weights),
+      .i_weights(table_weights),
       .o_presums(wr_presums)
   );
 
@@ -75,18 +106,35 @@ module tio_kernel
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       written_r <= '0;
-    end else if (i_kset_wr_valid) begin
-      written_r[i_kset_wr_sel] <= 1'b1;
+    end else if (table_wen) begin
+      written_r[table_wsel] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_kset_wr_valid) begin
-      table_r[i_kset_wr_sel] <= wr_stored;
+    if (!i_rst_n) begin
+      job_written_r <= 1'b0;
+    end else if (i_job_valid) begin
+      job_written_r <= written_r[i_job_kset];
     end
   end
 
-  assign job_stored = written_r[i_job_kset] ? table_r[i_job_kset] : '0;
+  // Flops would cost about four times the area of the macro rows here
+  tio_ram_1r1w #(
+      .DEPTH    (NUM_KSETS),
+      .WIDTH    (STORED_W),
+      .USE_MACRO(1'b1)
+  ) u_table (
+      .i_clk  (i_clk),
+      .i_ren  (i_job_valid && i_rst_n),
+      .i_raddr(i_job_kset),
+      .o_rdata(table_rdata),
+      .i_wen  (table_wen && i_rst_n),
+      .i_waddr(table_wsel),
+      .i_wdata(wr_stored)
+  );
+
+  assign job_stored = job_written_r ? table_rdata : '0;
 
   // Factorized kernel
   tio_kernel_core u_core (
@@ -127,6 +175,10 @@ module tio_kernel
       {i_job_kset, i_job_bid, i_job_ask}
   ))
   else $error("tio_kernel: unknown job fields");
+
+  a_write_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kset_wr_valid |=> !i_kset_wr_valid)
+  else $error("tio_kernel: set writes less than two cycles apart");
 
   a_known_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_kset_wr_valid |-> !$isunknown(

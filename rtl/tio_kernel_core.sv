@@ -6,6 +6,8 @@
 // factorization follows "VLSI-Friendly Filtering Algorithms for Deep Neural
 // Networks", section 4.2, with the corrected matrices of the kernel design
 // note. Widths are parameters so that the core can be proved at small sizes.
+// The caller holds a job's pre-sums on i_presums for the two cycles after
+// i_valid, when the bid and ask passes multiply.
 module tio_kernel_core #(
     parameter int unsigned LEVEL_W  = tio_pkg::QTY_W,
     parameter int unsigned WEIGHT_W = tio_pkg::WEIGHT_W,
@@ -39,22 +41,21 @@ module tio_kernel_core #(
   typedef logic signed [PREADD_W-1:0] preadd_t;
   typedef logic signed [SUM_W-1:0] sum_t;
 
-  logic    [  LATENCY:1]               valid_r;
-  logic    [ LEVELS-1:0][ LEVEL_W-1:0] ask_r;
-  logic    [PRESUMS-1:0][PRESUM_W-1:0] presum_r;
-  logic    [ LEVELS-1:0][ LEVEL_W-1:0] pass_levels;
-  preadd_t                             x           [ LEVELS];
-  preadd_t                             preadd_nxt  [PRESUMS];
-  preadd_t                             preadd_r    [PRESUMS];
-  sum_t                                product     [PRESUMS];
-  logic                                ask_sum;
-  sum_t                                invert;
-  sum_t                                correction;
-  sum_t                                acc_base    [OUTPUTS];
-  sum_t                                acc_nxt     [OUTPUTS];
-  sum_t                                acc_r       [OUTPUTS];
-  logic    [OUTPUTS-1:0][  DIFF_W-1:0] d_nxt;
-  logic    [OUTPUTS-1:0][  DIFF_W-1:0] d_r;
+  logic    [  LATENCY:1]              valid_r;
+  logic    [ LEVELS-1:0][LEVEL_W-1:0] ask_r;
+  logic    [ LEVELS-1:0][LEVEL_W-1:0] pass_levels;
+  preadd_t                            x           [ LEVELS];
+  preadd_t                            preadd_nxt  [PRESUMS];
+  preadd_t                            preadd_r    [PRESUMS];
+  sum_t                               product     [PRESUMS];
+  logic                               ask_sum;
+  sum_t                               invert;
+  sum_t                               correction;
+  sum_t                               acc_base    [OUTPUTS];
+  sum_t                               acc_nxt     [OUTPUTS];
+  sum_t                               acc_r       [OUTPUTS];
+  logic    [OUTPUTS-1:0][ DIFF_W-1:0] d_nxt;
+  logic    [OUTPUTS-1:0][ DIFF_W-1:0] d_r;
 
   // Job timeline
   always_ff @(posedge i_clk) begin
@@ -65,12 +66,9 @@ module tio_kernel_core #(
     end
   end
 
-  // Ask side and pre-sums held for the second pass
+  // Ask side held for the second pass
   always_ff @(posedge i_clk) begin
     ask_r <= i_ask;
-    if (i_valid) begin
-      presum_r <= i_presums;
-    end
   end
 
   // Pre-adders
@@ -108,7 +106,7 @@ module tio_kernel_core #(
     ) u_mult (
         .i_clk(i_clk),
         .i_a  (preadd_r[k]),
-        .i_b  (presum_r[k]),
+        .i_b  (i_presums[k]),
         .o_p  (product[k])
     );
   end

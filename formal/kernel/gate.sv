@@ -1,4 +1,5 @@
 // Proof top with the factorized kernel, pre-sums formed in the job's cycle
+// and held for its two passes
 module tio_kernel_proof #(
     parameter int unsigned LEVEL_W  = 1,
     parameter int unsigned WEIGHT_W = 1,
@@ -17,6 +18,7 @@ module tio_kernel_proof #(
   localparam int unsigned PRESUM_W = WEIGHT_W + 2;
 
   logic [tio_pkg::NUM_PRESUMS-1:0][PRESUM_W-1:0] presums;
+  logic [tio_pkg::NUM_PRESUMS-1:0][PRESUM_W-1:0] presums_r;
 
   tio_kernel_presum #(
       .WEIGHT_W(WEIGHT_W),
@@ -25,6 +27,13 @@ module tio_kernel_proof #(
       .i_weights(i_weights),
       .o_presums(presums)
   );
+
+  // Held for both passes, as the kernel's set table holds its output row
+  always_ff @(posedge i_clk) begin
+    if (i_valid) begin
+      presums_r <= presums;
+    end
+  end
 
   tio_kernel_core #(
       .LEVEL_W (LEVEL_W),
@@ -38,7 +47,7 @@ module tio_kernel_proof #(
       .i_valid  (i_valid),
       .i_bid    (i_bid),
       .i_ask    (i_ask),
-      .i_presums(presums),
+      .i_presums(presums_r),
       .o_valid  (o_valid),
       .o_d      (o_d)
   );

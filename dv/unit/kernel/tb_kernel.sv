@@ -129,6 +129,9 @@ module tb_kernel;
     end
   end
 
+  int unsigned     writes_driven = 0;
+  longint unsigned last_write_cycle = 0;
+
   // Stimulus helpers, all called just after a falling edge
   task automatic idle();
     job_valid = 1'b0;
@@ -194,8 +197,11 @@ module tb_kernel;
     if (do_job) begin
       drive_job(job_sel, bid, ask);
     end
-    if (do_write) begin
+    // Set writes come from register writes, so never in consecutive cycles
+    if (do_write && !(writes_driven > 0 && cycle == last_write_cycle + 1)) begin
       drive_write(write_sel, w);
+      writes_driven++;
+      last_write_cycle = cycle;
     end
     commit_write();
     next_cycle();
