@@ -52,11 +52,11 @@ module qm_formal
   logic                 job_valid;
   logic [SLOT_BITS-1:0] job_slot;
   logic                 job_prev_r = 1'b0;
-  logic [SEQ_BITS-1:0]  seq_r = '0;
+  logic [ SEQ_BITS-1:0] seq_r = '0;
   logic                 mark_valid;
-  logic [2:0]           mark_gap_r = '0;
+  logic [          2:0] mark_gap_r = '0;
   logic                 grant_valid;
-  logic [CORES-1:0]     staged;
+  logic [    CORES-1:0] staged;
 
   always_comb begin
     job_slot = '0;
@@ -88,7 +88,7 @@ module qm_formal
   // Subscription requests are held until their acknowledge
   logic             sub_busy_r = 1'b0;
   logic             sub_write_r;
-  logic [1:0]       sub_slot_r;
+  logic [      1:0] sub_slot_r;
   logic [CORES-1:0] sub_wdata_r;
   logic             sub_ack;
   logic [CORES-1:0] sub_rdata;
@@ -105,13 +105,13 @@ module qm_formal
   end
 
   // Design
-  job_t                   job;
-  marker_t                mark;
-  jsel_t   [CORES-1:0]    jsel;
-  logic                   rec_valid;
-  record_t                rec;
-  count_t  [CORES-1:0]    drop_count;
-  count_t  [CORES-1:0]    conflation_count;
+  job_t                job;
+  marker_t             mark;
+  jsel_t   [CORES-1:0] jsel;
+  logic                rec_valid;
+  record_t             rec;
+  count_t  [CORES-1:0] drop_count;
+  count_t  [CORES-1:0] conflation_count;
 
   always_comb begin
     job = '0;
@@ -162,24 +162,24 @@ module qm_formal
   // cycle ahead of that cycle's commit, and a grant comes first of all.
   logic                 commit_r = 1'b0;
   logic [SLOT_BITS-1:0] commit_slot_r;
-  logic [3:0]           commit_mask_r;
+  logic [          3:0] commit_mask_r;
   logic                 commit_prev_r = 1'b0;
   logic [SLOT_BITS-1:0] commit_prev_slot_r;
-  logic [3:0]           commit_prev_mask_r;
+  logic [          3:0] commit_prev_mask_r;
   logic                 marked_r = 1'b0;
   logic                 enter_r;
-  logic [1:0]           enter_slot_r;
+  logic [          1:0] enter_slot_r;
   logic                 leave_r;
-  logic [1:0]           leave_slot_r;
+  logic [          1:0] leave_slot_r;
   logic                 grant_r = 1'b0;
   logic                 grant_core_r;
 
-  logic [3:0]          changed_r      [CORES][SLOTS];
-  logic [3:0]          changed_prev_r [CORES][SLOTS];
-  logic                fresh_r        [CORES][SLOTS];
-  logic                fresh_prev_r   [CORES][SLOTS];
-  logic                sent_r         [CORES][SLOTS];
-  logic [SEQ_BITS-1:0] last_seq_r     [CORES][SLOTS];
+  logic [          3:0] changed_r            [CORES][SLOTS];
+  logic [          3:0] changed_prev_r       [CORES][SLOTS];
+  logic                 fresh_r              [CORES][SLOTS];
+  logic                 fresh_prev_r         [CORES][SLOTS];
+  logic                 sent_r               [CORES][SLOTS];
+  logic [ SEQ_BITS-1:0] last_seq_r           [CORES][SLOTS];
 
 
   logic                 deliver;
@@ -212,10 +212,10 @@ module qm_formal
       for (int s = 0; s < SLOTS; s++) begin
         logic [3:0] now_mask;
         logic [3:0] prev_mask;
-        now_mask = (commit_r && int'(commit_slot_r) == s) ? commit_mask_r : '0;
+        now_mask  = (commit_r && int'(commit_slot_r) == s) ? commit_mask_r : '0;
         prev_mask = (commit_prev_r && int'(commit_prev_slot_r) == s) ? commit_prev_mask_r : '0;
         changed_prev_r[c][s] <= changed_r[c][s];
-        fresh_prev_r[c][s] <= fresh_r[c][s];
+        fresh_prev_r[c][s]   <= fresh_r[c][s];
         if (!rst_n) begin
           changed_r[c][s] <= '0;
           fresh_r[c][s] <= 1'b0;
@@ -230,7 +230,7 @@ module qm_formal
           last_seq_r[c][s] <= rec.seq[SEQ_BITS-1:0];
         end else begin
           changed_r[c][s] <= (marks(s) ? '0 : changed_r[c][s]) | now_mask;
-          fresh_r[c][s] <= fresh_r[c][s] || (commit_r && int'(commit_slot_r) == s);
+          fresh_r[c][s]   <= fresh_r[c][s] || (commit_r && int'(commit_slot_r) == s);
         end
       end
     end
@@ -247,16 +247,12 @@ module qm_formal
       assert (!sent_r[deliver_core][deliver_slot]
         || rec.seq[SEQ_BITS-1:0] > last_seq_r[deliver_core][deliver_slot]);
       // One pending record per core and slot: each record needs a job of its own
-      p_one_pending :
-      assert (fresh_prev_r[deliver_core][deliver_slot]);
-      p_core :
-      assert (rec.core == core_t'(deliver_core));
-      p_resync_mask :
-      assert (!rec.resync || rec.mask == '1);
+      p_one_pending : assert (fresh_prev_r[deliver_core][deliver_slot]);
+      p_core : assert (rec.core == core_t'(deliver_core));
+      p_resync_mask : assert (!rec.resync || rec.mask == '1);
     end
     if (rst_n) begin
-      p_record_after_grant :
-      assert (rec_valid == grant_r);
+      p_record_after_grant : assert (rec_valid == grant_r);
     end
   end
 
