@@ -1320,6 +1320,10 @@ package tio_tb_test_pkg;
         test_regs_header regs_header = new();
         return regs_header;
       end
+      "remap_burst": begin
+        test_remap_burst remap_burst = new();
+        return remap_burst;
+      end
       "cores_config": begin
         test_cores_config cores_config = new();
         return cores_config;
