@@ -329,10 +329,11 @@ def main():
     known_failed = sum(1 for _, _, status in runner.results if status == "XFAIL")
     unexpected_pass = sum(1 for _, _, status in runner.results if status == "XPASS")
     if known_failed:
-        print(f"{known_failed} of the failures are known failures")
+        print(f"{known_failed} runs failed as listed in {args.known}, and are counted apart")
     if unexpected_pass:
         print(f"{unexpected_pass} runs of known failures passed unexpectedly")
-    print(f"{passed} passed, {failed} failed")
+    # The closing line counts the runs that decide the exit status
+    print(f"{passed} passed, {failed - known_failed} failed")
     return 1 if unexpected else 0
 
 
