@@ -98,7 +98,10 @@ Coalescer to kernel and matcher
 Matcher to queue manager (``job_t``)
    One cycle after the header, with one hit bit per core (interest or
    threshold hit, not yet gated by the subscription). Markers are delayed
-   with the jobs.
+   with the jobs. The queue manager holds two markers at a time and needs
+   them at least four cycles apart. The drain does not pace marker entries
+   yet, so a burst of map calls behind a drain backlog can break this (see
+   the known issues).
 
 Queue manager and egress
    ``o_staged`` tells which cores have a staged record. The egress grants at
@@ -145,12 +148,13 @@ The target is 16 cycles from the closing handshake of a one-event batch
    * - State update, with the staged record loaded directly by the job
      - 2
      - 13 (``o_staged``)
-   * - Alignment to the two-cycle state schedule
-     - 1
-     - 14 at the latest
+   * - Alignment to the two-cycle state schedule (the schedule is anchored
+       to each job, so this cycle is not spent)
+     - 0
+     - 13
    * - Grant, record store read and output buffer
      - 2
-     - 16 (``o_m_tvalid``)
+     - 15 (``o_m_tvalid``)
 
 Flow control
 ------------

@@ -229,7 +229,10 @@ Every job is applied to every core, in job order, as follows.
    pending at the tail of the core's queue.
 
 When a record becomes pending in a core whose queue already holds 32 records,
-the oldest record of the queue (never the staged one) is dropped first. The
+the oldest record of the queue (never the staged one) is dropped first. A
+place left by a record that a marker discarded still counts towards the 32
+until it reaches the head of the queue. A new record that finds such a place
+at the head removes it without a drop, and still goes to the tail. The
 dropped slot's record state becomes an accumulated mask of all ones with the
 resync flag set, the conflated flag clear, not pending, and the core's ``DROPS`` counter increments.
 
