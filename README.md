@@ -150,4 +150,28 @@ Cells per unit from `make synth`:
 | Register writes during traffic | No test changes `INTEREST`, `CFG` or `THRESHOLD` while jobs are in flight. `SUB` and kernel sets are changed under traffic. |
 | Remap engine retry | The top-level tests never make a map word write-back meet a remap engine write in one cycle, so those two retry branches are reached only by the unit's own checks during design. |
 | Waived planted fault M030 | The descriptor count reset to all ones only moves the point at which an overloaded stream stalls (146 instead of 149 open batches), which the specification leaves free. |
-| Layout | `make pnr` takes the block unit by unit. See the layout section below for the units that passed. |
+| Layout figures not rerun on the final RTL | The layout figures below come from one run of `make pnr` made while the units were still changing. It has not been repeated on the RTL as committed, and paths between units are not timed after layout. |
+
+## Layout
+
+`make pnr` lays the block out unit by unit, because the whole block is past
+40,000 cells. Every unit uses the one layout configuration (`syn/config.mk`)
+and timing constraints (`syn/tio_obt.sdc`), at 2.560 ns with separate minimum
+and maximum delays on every port, at the slow (WC) and fast (BC) corners. Each
+routed netlist is proved equal to its RTL, and the synthesized netlist of the
+whole block passes `smoke` in simulation and, started from unknown values,
+leaves reset with every control output known. One run gave:
+
+| Unit | Cells after layout | Macros | Worst setup slack WC / BC (ps) | Worst hold slack WC / BC (ps) | Router DRC | Equivalence |
+|---|---|---|---|---|---|---|
+| `tio_ingress` | 4,538 | 10 | 964.7 / 1304.2 | 51.5 / 22.6 | 0 | equal |
+| `tio_shadow` | 12,431 | 48 | 893.4 / 1536.4 | 51.9 / 24.6 | 0 | equal |
+| `tio_coalescer` | 13,544 | 21 | 258.0 / 1196.7 | 51.8 / 25.9 | 0 | equal |
+| `tio_kernel` | 23,671 | 4 | 337.3 / 1268.5 | 42.1 / 17.0 | 0 | equal |
+| `tio_matcher` | 4,026 | 0 | 263.4 / 1174.9 | 30.5 / 31.7 | 0 | equal |
+| `tio_queue_mgr` | 34,442 | 49 | 591.1 / 1392.6 | 79.6 / 37.6 | 0 | equal |
+| `tio_egress` | 4,566 | 0 | 356.3 / 964.4 | 30.7 / 30.8 | 0 | equal |
+| `tio_csr` | 6,846 | 0 | 1191.7 / 1383.4 | 24.0 / 22.6 | 0 | equal |
+
+Every net was routed in every unit. Cells after layout include the hold and
+repair buffers that the unit-level port constraints bring.
