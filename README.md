@@ -86,7 +86,7 @@ test plan. `doc/design_review.rst` keeps the review findings.
 | `dv/model/` | C transaction model and C arbiter model, linked over DPI-C |
 | `dv/unit/` | Unit testbenches of the kernel and the queue manager |
 | `dv/tests/` | Test list, the Verilator subset, known failures |
-| `dv/mutants/` | Planted faults (deliberate test bugs) and their results |
+| `dv/mutants/` | Planted faults (deliberate test bugs) and the proofs of the equivalent ones |
 | `formal/` | Equivalence and property proofs |
 | `syn/` | Timing constraints, synthesis and layout settings |
 | `sw/` | C register header |
@@ -95,7 +95,8 @@ test plan. `doc/design_review.rst` keeps the review findings.
 
 ## Building and testing
 
-The test command is `make lint elab test`, which `.ci/run` calls.
+The test command is `make lint elab test coverage formal mutants`, which
+`.ci/run` calls after installing the Debian packages it needs.
 
 | Target | What it does |
 |---|---|
@@ -120,9 +121,9 @@ the ASAP7 slow corner with the layout estimate of wire loads.
 | Multipliers | exactly 14 | 14 (`tio_mult` instances, no other multiply) | `make synth` |
 | Standard cells outside the macros | below 50,000 | 61,970 (missed, see known issues) | `make synth` |
 | Worst setup slack at 2.560 ns | not negative | +45 ps (layout estimate) | `make synth` |
-| Latency, closing handshake of a one-event batch to its beat, idle priority-3 core with credit | at most 16 cycles | 15 cycles in both phases of the two-cycle schedule | `make test` (`latency`) |
+| Latency, closing handshake of a one-event batch to its beat, idle priority-3 core with credit | at most 16 cycles | 15 cycles, closing handshake on even and on odd cycles | `make test` (`latency`) |
 | Event rate in a 100,000-event run within the rate bound, with remaps, unmapped batches and credit writes | `o_s_tready` high every cycle | 100,061 events in 100,061 cycles, no stall | `make test` (`throughput`) |
-| Line and branch coverage of the top-level and unit tests | at least 90 % each | 99.2 % of lines, 98.7 % of branches | `make coverage` |
+| Line and branch coverage of the top-level tests | at least 90 % each | 99.2 % of lines, 98.7 % of branches | `make coverage` |
 | Planted faults (deliberate test bugs) | 30, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 
 Cells per unit from `make synth`:
