@@ -162,7 +162,7 @@ module tio_kernel
 
     a_presum_fits :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-        i_kset_wr_valid |-> unpacked == wr_presums[k])
+        table_wen |-> unpacked == wr_presums[k])
     else $error("tio_kernel: pre-sum %0d does not fit its table field", k);
   end
 
