@@ -2356,3 +2356,59 @@
       $display("random_system: %0d map calls under traffic", calls);
     endtask
   endclass
+
+  // Map calls made at an idle stream while the drain still works through a
+  // 64-slot batch, so that their markers queue behind its jobs and reach the
+  // queues in a burst
+  class test_remap_burst extends test_system;
+    localparam int unsigned NUM_MAPPED = 64;
+    localparam int unsigned NUM_CALLS = 12;
+
+    function new();
+      super.new("remap_burst", NUM_MAPPED + NUM_CALLS, 100, 200_000);
+    endfunction
+
+    virtual task body();
+      longint unsigned seq;
+      int unsigned     mark;
+      int unsigned     count;
+
+      tracker_reset();
+      for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+        map_now(10 + 61 * index, 3 + 6 * index, 0);
+      end
+      load_kernel(0, 1, 2, 3, 4, 5);
+      configure_core(0, ALL_LEVELS, 1, 0, 0);
+      configure_core(1, ALL_LEVELS, 2, 0, 1);
+      for (int unsigned index = 0; index < NUM_MAPPED + NUM_CALLS; index++) begin
+        subscribe_slot(3 + 6 * index, 8'b0000_0011);
+      end
+      e.apb.credit(0, 500);
+      e.apb.credit(1, 500);
+
+      // One batch over every mapped slot, then calls while its jobs drain
+      for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+        void'(push_event(random_event(10 + 61 * index), index == NUM_MAPPED - 1, 0));
+      end
+      e.events.wait_idle();
+      for (int unsigned index = 0; index < NUM_CALLS; index++) begin
+        map_now(2000 + index, 3 + 6 * (NUM_MAPPED + index), 0);
+      end
+
+      // Every newly mapped instrument's first record carries resync
+      mark = beats.size();
+      for (int unsigned index = 0; index < NUM_CALLS; index++) begin
+        seq = push_event(random_event(2000 + index), index == NUM_CALLS - 1, 0);
+      end
+      e.settle();
+      count = 0;
+      for (int unsigned index = mark; index < beats.size(); index++) begin
+        count += beat_instr(beats[index]) >= 2000 && beat_seq(beats[index]) == seq &&
+            beat_resync(beats[index]);
+      end
+      if (count != 2 * NUM_CALLS) begin
+        fail($sformatf("remap_burst: %0d first records with resync, expected %0d", count,
+                       2 * NUM_CALLS));
+      end
+    endtask
+  endclass
