@@ -26,7 +26,7 @@ module tio_coalescer
   output job_hdr_t                     o_hdr,
   output logic                         o_mark_valid,
   output marker_t                      o_mark,
-  output count_t                       o_split_count
+  output logic                         o_split_inc
 );
 
   localparam int unsigned LIST_POS_W = $clog2(DIRTY_DEPTH);
@@ -98,7 +98,6 @@ module tio_coalescer
   logic                                     ready_valid;
   logic    [ RING_IDX_W-1:0]                ready_ptr;
   logic                                     bypass_ok;
-  count_t                                   split_count_r;
 
   // Beat pipeline up to the shadow result
   logic                                     p1_valid_r;
@@ -275,15 +274,13 @@ module tio_coalescer
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      open_desc_r   <= '0;
-      split_count_r <= '0;
+      open_desc_r <= '0;
     end else begin
-      open_desc_r   <= open_desc_nxt;
-      split_count_r <= split_count_r + COUNT_W'(p1_split_r);
+      open_desc_r <= open_desc_nxt;
     end
   end
 
-  assign o_split_count = split_count_r;
+  assign o_split_inc = p1_split_r;
 
   // Align with the shadow result
   always_ff @(posedge i_clk) begin

@@ -61,11 +61,11 @@ module tio_csr
   input  logic   i_sub_ack,
   input  cores_t i_sub_rdata,
 
-  // Counters
-  input count_t                 i_unmapped_count,
-  input count_t                 i_split_count,
-  input count_t [NUM_CORES-1:0] i_drop_count,
-  input count_t [NUM_CORES-1:0] i_conflation_count
+  // Counter events
+  input logic   i_unmapped_inc,
+  input logic   i_split_inc,
+  input cores_t i_drop_inc,
+  input cores_t i_conflation_inc
 );
 
   typedef logic [APB_ADDR_W-1:0] addr_t;
@@ -196,8 +196,29 @@ module tio_csr
   jsel_t      [  NUM_CORES-1:0] jsel_r;
   prio_t      [  NUM_CORES-1:0] prio_r;
   threshold_t [  NUM_CORES-1:0] threshold_r;
+  count_t                       unmapped_count_r;
+  count_t                       split_count_r;
+  count_t     [  NUM_CORES-1:0] drop_count_r;
+  count_t     [  NUM_CORES-1:0] conflation_count_r;
 
   logic                         map_busy;
+
+  // Counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      unmapped_count_r   <= '0;
+      split_count_r      <= '0;
+      drop_count_r       <= '0;
+      conflation_count_r <= '0;
+    end else begin
+      unmapped_count_r <= unmapped_count_r + COUNT_W'(i_unmapped_inc);
+      split_count_r    <= split_count_r + COUNT_W'(i_split_inc);
+      for (int c = 0; c < NUM_CORES; c++) begin
+        drop_count_r[c]       <= drop_count_r[c] + COUNT_W'(i_drop_inc[c]);
+        conflation_count_r[c] <= conflation_count_r[c] + COUNT_W'(i_conflation_inc[c]);
+      end
+    end
+  end
 
   // A call counts as busy in the cycle after it too, because the ingress may
   // show its own busy flag one cycle late.
@@ -244,10 +265,10 @@ module tio_csr
         core_word[CREDIT_W-1:0] = i_credit[core_index];
       end
       core_field_t'(FIELD_DROPS): begin
-        core_word = i_drop_count[core_index];
+        core_word = drop_count_r[core_index];
       end
       core_field_t'(FIELD_CONFLATIONS): begin
-        core_word = i_conflation_count[core_index];
+        core_word = conflation_count_r[core_index];
       end
       default: begin
         core_word = '0;
@@ -266,10 +287,10 @@ module tio_csr
       read_data[NUM_CORES-1:0] = error_r;
     end
     if (sel_unmapped) begin
-      read_data = i_unmapped_count;
+      read_data = unmapped_count_r;
     end
     if (sel_splits) begin
-      read_data = i_split_count;
+      read_data = split_count_r;
     end
     if (sel_map_cmd) begin
       read_data[MAP_INSTR_LSB+:INSTR_W] = map_cmd_r.instr;

@@ -36,7 +36,7 @@ module tio_ingress
   // Mapped events
   output logic   o_ev_valid,
   output event_t o_ev,
-  output count_t o_unmapped_count
+  output logic o_unmapped_inc
 );
 
   localparam int unsigned NUM_BANKS = 2;
@@ -116,9 +116,8 @@ module tio_ingress
   logic                                  wb_wen;
   logic    [     WORD_W-1:0]             wb_wdata;
 
-  // Unmapped count
+  // Unmapped event
   logic                                  dropped_r;
-  count_t                                unmapped_r;
 
   // Output beat
   logic                                  ev_valid_r;
@@ -305,17 +304,12 @@ module tio_ingress
     wb_wdata[s1_pos*ENTRY_W+ENTRY_FRESH_BIT] = 1'b0;
   end
 
-  // Unmapped count, one cycle behind the drop to keep the map lookup out of
-  // the carry chain
+  // Unmapped event, registered to keep the map lookup local
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      dropped_r  <= 1'b0;
-      unmapped_r <= '0;
+      dropped_r <= 1'b0;
     end else begin
       dropped_r <= s1_valid_r && !s1_mapped;
-      if (dropped_r) begin
-        unmapped_r <= unmapped_r + 1'b1;
-      end
     end
   end
 
@@ -352,7 +346,7 @@ module tio_ingress
 
   assign o_ev_valid = ev_valid_r;
   assign o_ev = ev_r;
-  assign o_unmapped_count = unmapped_r;
+  assign o_unmapped_inc = dropped_r;
 
 `ifndef SYNTHESIS
   // Stream slave
@@ -412,12 +406,6 @@ module tio_ingress
     wb_wen && accept && (in_word == s1_addr) |-> clash_nxt[s1_addr[0]]);
   a_call_entry_in_window :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) window_call |-> window && window_hit);
-  a_unmapped_step :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_unmapped_count != $past(
-      o_unmapped_count
-  ) |-> o_unmapped_count == $past(
-      o_unmapped_count
-  ) + 1'b1);
 `endif
 
 endmodule

@@ -109,10 +109,11 @@ module tio_obt
   cores_t                       sub_wdata;
   logic                         sub_ack;
   cores_t                       sub_rdata;
-  count_t                       unmapped_count;
-  count_t                       split_count;
-  count_t     [NUM_CORES-1:0]   drop_count;
-  count_t     [NUM_CORES-1:0]   conflation_count;
+  logic                         unmapped_inc;
+  logic                         split_inc;
+  cores_t                       drop_inc;
+  cores_t                       conflation_inc;
+  logic                         mark_free;
 
   tio_ingress u_ingress (
     .i_clk            (i_clk),
@@ -135,7 +136,7 @@ module tio_obt
     .o_rmap_kset      (rmap_kset),
     .o_ev_valid       (ev_valid),
     .o_ev             (ev),
-    .o_unmapped_count (unmapped_count)
+    .o_unmapped_inc   (unmapped_inc)
   );
 
   tio_shadow u_shadow (
@@ -165,7 +166,7 @@ module tio_obt
     .o_hdr         (hdr),
     .o_mark_valid  (hdr_mark_valid),
     .o_mark        (hdr_mark),
-    .o_split_count (split_count)
+    .o_split_inc   (split_inc)
   );
 
   tio_kernel u_kernel (
@@ -223,8 +224,9 @@ module tio_obt
     .i_grant_core       (grant_core),
     .o_rec_valid        (rec_valid),
     .o_rec              (rec),
-    .o_drop_count       (drop_count),
-    .o_conflation_count (conflation_count)
+    .o_mark_free        (mark_free),
+    .o_drop_inc         (drop_inc),
+    .o_conflation_inc   (conflation_inc)
   );
 
   tio_egress u_egress (
@@ -294,10 +296,10 @@ module tio_obt
     .o_sub_wdata        (sub_wdata),
     .i_sub_ack          (sub_ack),
     .i_sub_rdata        (sub_rdata),
-    .i_unmapped_count   (unmapped_count),
-    .i_split_count      (split_count),
-    .i_drop_count       (drop_count),
-    .i_conflation_count (conflation_count)
+    .i_unmapped_inc     (unmapped_inc),
+    .i_split_inc        (split_inc),
+    .i_drop_inc         (drop_inc),
+    .i_conflation_inc   (conflation_inc)
   );
 
 endmodule

@@ -6,7 +6,7 @@
 // as dropped, which leaves the other write of each period to markers and
 // staging.
 module tio_qm_lane
-  import tio_pkg::mask_t, tio_pkg::count_t;
+  import tio_pkg::mask_t;
 #(
   parameter int unsigned NUM_SLOTS  = tio_pkg::NUM_SLOTS,
   parameter int unsigned RING_DEPTH = tio_pkg::RING_DEPTH,
@@ -53,9 +53,9 @@ module tio_qm_lane
   output logic                  o_staged_conflated,
   output logic                  o_staged_resync,
 
-  // Counters
-  output count_t o_drop_count,
-  output count_t o_conflation_count
+  // Counter events
+  output logic o_drop_inc,
+  output logic o_conflation_inc
 );
 
   // State row
@@ -165,11 +165,9 @@ module tio_qm_lane
   logic   [ SLOT_BITS-1:0] mark_write_slot;
   logic                    mark_write_enter;
 
-  // Counters
+  // Counter events
   logic                    drop_inc_r;
   logic                    conflation_inc_r;
-  count_t                  drop_count_r;
-  count_t                  conflation_count_r;
 
   // Ring pointers
   assign tail        = head_r + count_r[POS_BITS-1:0];
@@ -361,8 +359,6 @@ module tio_qm_lane
       owr_valid_r        <= 1'b0;
       drop_inc_r         <= 1'b0;
       conflation_inc_r   <= 1'b0;
-      drop_count_r       <= '0;
-      conflation_count_r <= '0;
     end else begin
       head_r           <= head_nxt;
       count_r          <= count_nxt;
@@ -376,13 +372,6 @@ module tio_qm_lane
         s0_valid_r <= 1'b1;
       end else if (i_grant || s0_discard) begin
         s0_valid_r <= 1'b0;
-      end
-
-      if (drop_inc_r) begin
-        drop_count_r <= drop_count_r + 1'b1;
-      end
-      if (conflation_inc_r) begin
-        conflation_count_r <= conflation_count_r + 1'b1;
       end
     end
   end
@@ -436,8 +425,8 @@ module tio_qm_lane
   assign o_staged_mask      = s0_mask_r;
   assign o_staged_conflated = s0_conflated_r;
   assign o_staged_resync    = s0_resync_r;
-  assign o_drop_count       = drop_count_r;
-  assign o_conflation_count = conflation_count_r;
+  assign o_drop_inc         = drop_inc_r;
+  assign o_conflation_inc   = conflation_inc_r;
 
   // Assertions
 `ifndef SYNTHESIS

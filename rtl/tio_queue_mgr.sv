@@ -7,7 +7,7 @@
 module tio_queue_mgr
   import tio_pkg::INIT_ADDR_W, tio_pkg::NUM_OUTPUTS, tio_pkg::job_t, tio_pkg::marker_t;
   import tio_pkg::jsel_t, tio_pkg::slot_t, tio_pkg::core_t, tio_pkg::record_t;
-  import tio_pkg::count_t, tio_pkg::mask_t, tio_pkg::instr_t, tio_pkg::seq_t;
+  import tio_pkg::mask_t, tio_pkg::instr_t, tio_pkg::seq_t;
   import tio_pkg::diffs_t, tio_pkg::diff_t;
 #(
   parameter int unsigned NUM_CORES  = tio_pkg::NUM_CORES,
@@ -46,9 +46,12 @@ module tio_queue_mgr
   output logic                    o_rec_valid,
   output record_t                 o_rec,
 
-  // Counters
-  output count_t [NUM_CORES-1:0] o_drop_count,
-  output count_t [NUM_CORES-1:0] o_conflation_count
+  // Marker bank entry freed
+  output logic o_mark_free,
+
+  // Counter events, one pulse per drop or conflation
+  output logic [NUM_CORES-1:0] o_drop_inc,
+  output logic [NUM_CORES-1:0] o_conflation_inc
 );
 
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
@@ -339,8 +342,8 @@ module tio_queue_mgr
       .o_staged_mask     (staged_mask[c]),
       .o_staged_conflated(staged_conflated[c]),
       .o_staged_resync   (staged_resync[c]),
-      .o_drop_count      (o_drop_count[c]),
-      .o_conflation_count(o_conflation_count[c])
+      .o_drop_inc        (o_drop_inc[c]),
+      .o_conflation_inc  (o_conflation_inc[c])
     );
   end
 
@@ -418,6 +421,7 @@ module tio_queue_mgr
   end
 
   assign o_rec_valid = rec_valid_r;
+  assign o_mark_free = mark_retire;
 
   // Assertions
 `ifndef SYNTHESIS

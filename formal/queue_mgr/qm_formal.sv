@@ -110,8 +110,9 @@ module qm_formal
   jsel_t   [CORES-1:0] jsel;
   logic                rec_valid;
   record_t             rec;
-  count_t  [CORES-1:0] drop_count;
-  count_t  [CORES-1:0] conflation_count;
+  logic                mark_free;
+  logic    [CORES-1:0] drop_inc;
+  logic    [CORES-1:0] conflation_inc;
 
   always_comb begin
     job = '0;
@@ -153,8 +154,9 @@ module qm_formal
     .i_grant_core      (core_t'(f_grant_core)),
     .o_rec_valid       (rec_valid),
     .o_rec             (rec),
-    .o_drop_count      (drop_count),
-    .o_conflation_count(conflation_count)
+    .o_mark_free       (mark_free),
+    .o_drop_inc        (drop_inc),
+    .o_conflation_inc  (conflation_inc)
   );
 
   // What each core has been sent since its last record of each slot. A job
@@ -259,7 +261,7 @@ module qm_formal
   // Reachability
   always_ff @(posedge clk) begin
     if (rst_n) begin
-      c_drop : cover (drop_count[0] != 0);
+      c_drop : cover (drop_inc[0]);
       c_resync_record : cover (deliver && rec.resync && rec.mask == '1);
       c_conflated_record : cover (deliver && rec.conflated);
     end

@@ -80,6 +80,9 @@ module tb_queue_mgr;
   core_t                             grant_core;
   logic                              rec_valid;
   record_t                           rec;
+  cores_t                            drop_inc;
+  cores_t                            conflation_inc;
+  logic                              mark_free;
   count_t          [  NUM_CORES-1:0] drop_count;
   count_t          [  NUM_CORES-1:0] conflation_count;
 
@@ -167,9 +170,23 @@ module tb_queue_mgr;
     .i_grant_core      (grant_core),
     .o_rec_valid       (rec_valid),
     .o_rec             (rec),
-    .o_drop_count      (drop_count),
-    .o_conflation_count(conflation_count)
+    .o_mark_free       (mark_free),
+    .o_drop_inc        (drop_inc),
+    .o_conflation_inc  (conflation_inc)
   );
+
+  // Counters of the register unit, rebuilt from the events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drop_count       <= '0;
+      conflation_count <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CORES; c++) begin
+        drop_count[c]       <= drop_count[c] + count_t'(drop_inc[c]);
+        conflation_count[c] <= conflation_count[c] + count_t'(conflation_inc[c]);
+      end
+    end
+  end
 
   initial begin
     clk = 1'b0;
