@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Per-unit summary of make pnr: cells, slack at both corners, router DRC, routing and eqcheck."""
+"""Per-unit summary of make pnr: port budgets, cells, slack at both corners, router DRC, routing and eqcheck."""
 
 import argparse
 import json
@@ -105,9 +105,43 @@ def unit_row(build, unit):
     for corner in CORNERS:
         row += [f"{figures[f'setup_wns_{corner}']:.1f}/{figures[f'setup_tns_{corner}']:.1f}",
                 f"{figures[f'hold_wns_{corner}']:.1f}/{figures[f'hold_tns_{corner}']:.1f}"]
-    routed = "all" if not figures["unrouted"] else f"{figures['unrouted']:.0f} open"
-    row += [str(drc), routed, verdict]
+    minutes = sum(seconds for seconds in read_seconds(os.path.join(folder, "status.txt"))) / 60
+    row += [str(drc), f"{figures['unrouted']:.0f}", verdict, f"{minutes:.0f}"]
     return row, problems
+
+
+def read_seconds(path):
+    with open(path, encoding="utf-8") as handle:
+        return [float(line.split()[2]) for line in handle if len(line.split()) >= 3]
+
+
+def budget_results(folder):
+    """Problems of the port budgets, from the check that wrote them."""
+    path = os.path.join(folder, "check.txt")
+    if not os.path.isfile(path):
+        return ["no port budget check"]
+    figures, notes = {}, []
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            word, _, rest = line.rstrip("\n").partition(" ")
+            if word == "note":
+                notes.append(rest)
+            else:
+                figures[word] = rest
+    if "error" in figures:
+        return [f"port budgets not written: {figures['error']}"]
+    try:
+        boundaries = int(figures["boundaries"])
+        rule = int(figures["rule_problems"])
+        missed = int(figures["missed_nets"])
+    except (KeyError, ValueError):
+        return ["port budget check not understood"]
+    print(f"{boundaries} boundaries between units, {rule} that break the budget rule, "
+          f"{missed} nets on paths that cannot meet their budgets")
+    problems = notes if rule or missed else []
+    if not boundaries:
+        problems.append("no boundary between units checked")
+    return problems
 
 
 def gate_results(path):
@@ -129,7 +163,14 @@ def main():
     parser.add_argument("--build", default="build/pnr")
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--gate-results", required=True)
+    parser.add_argument("--budgets", required=True, help="folder of the port budgets")
     args = parser.parse_args()
+
+    print("Port budgets")
+    budget_problems = budget_results(args.budgets)
+    for problem in budget_problems:
+        print(f"    {problem}")
+    print()
 
     print("Whole-block netlist in simulation")
     gate_problems = gate_results(args.gate_results)
@@ -137,8 +178,9 @@ def main():
         print(f"    {problem}")
     print()
 
-    header = ["Unit", "Cells", "Macros", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "DRC", "Routed", "Eqcheck"]
-    widths = [16, 8, 7, 16, 16, 16, 16, 5, 8, 12]
+    header = ["Unit", "Cells", "Macros", "Setup WC", "Hold WC", "Setup BC", "Hold BC", "DRC", "Unrouted",
+              "Eqcheck", "Minutes"]
+    widths = [16, 8, 7, 16, 16, 16, 16, 5, 10, 12, 8]
     print("Slack is worst/total negative in ps")
     print("".join(f"{word:<{width}}" for word, width in zip(header, widths)))
     failed = 0
@@ -152,7 +194,7 @@ def main():
             print(f"    {problem}")
         failed += bool(problems)
     print(f"{len(args.units) - failed} passed, {failed} failed")
-    return 1 if failed or gate_problems else 0
+    return 1 if failed or gate_problems or budget_problems else 0
 
 
 if __name__ == "__main__":

@@ -45,6 +45,7 @@ class Unit:
         self.eqcheck = os.path.join(self.folder, "eqcheck")
         self.inputs = os.path.join(self.eqcheck, "in")
         self.status = os.path.join(self.folder, "status.txt")
+        self.budgets = os.path.abspath(os.path.join(args.budgets, name + ".sdc"))
 
     def record(self, step, result, seconds):
         with open(self.status, "a", encoding="utf-8") as handle:
@@ -69,7 +70,8 @@ class Unit:
                    SYNTH_TOP=self.name, SYNTH_FILELIST=args.filelist, SYNTH_STD_LIBS=args.std_libs,
                    SYNTH_MACRO_LIBS=args.macro_libs, SYNTH_SDC=args.synth_sdc, SYNTH_RESET=args.reset,
                    SYNTH_DONT_USE=args.dont_use, SYNTH_THREADS=str(args.cores),
-                   SYNTH_STAGES=os.path.join(self.inputs, "stages"), SYNTH_KEEP="", SYNTH_WORDS="0")
+                   SYNTH_STAGES=os.path.join(self.inputs, "stages"), SYNTH_KEEP="", SYNTH_WORDS="0",
+                   PORT_BUDGETS=self.budgets)
         self.step("synth", ["gatesyn", "tools/synth.tcl", self.synth], args.synth_timeout, env=env)
         netlist = os.path.join(self.synth, self.name + ".v")
         if not os.path.isfile(netlist):
@@ -92,7 +94,8 @@ class Unit:
                    f"FLOW_HOME={args.flow_home}", f"WORK_HOME={self.layout}",
                    f"OPENROAD_EXE={shutil.which('laypnr')}", f"SYNTH_NETLIST_FILES={netlist}",
                    f"NUM_CORES={args.cores}", "finish"]
-        self.step("layout", command, args.layout_timeout, cwd=self.layout)
+        self.step("layout", command, args.layout_timeout, cwd=self.layout,
+                  env=dict(os.environ, PORT_BUDGETS=self.budgets))
         routed = os.path.join(self.layout, "results", "asap7", self.name, "base", "6_final.v")
         if not os.path.isfile(routed):
             raise StepError(f"layout wrote no {routed}")
@@ -127,6 +130,8 @@ class Unit:
             shutil.rmtree(self.folder)
         os.makedirs(self.inputs)
         try:
+            if not os.path.isfile(self.budgets):
+                raise StepError(f"no port budgets in {self.budgets}")
             netlist = self.run_synthesis()
             routed = self.run_layout(netlist)
             self.run_eqcheck(routed)
@@ -143,6 +148,7 @@ def main():
     parser.add_argument("--filelist", default="rtl/tio_obt.f")
     parser.add_argument("--config", default="syn/config.mk")
     parser.add_argument("--synth-sdc", required=True)
+    parser.add_argument("--budgets", required=True, help="folder of the unit port budgets")
     parser.add_argument("--std-libs", required=True)
     parser.add_argument("--macro-libs", required=True)
     parser.add_argument("--dont-use", required=True)

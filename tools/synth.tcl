@@ -3,8 +3,10 @@
 # Words: output folder. The settings arrive in the environment:
 # SYNTH_TOP, SYNTH_FILELIST, SYNTH_STD_LIBS, SYNTH_MACRO_LIBS, SYNTH_SDC,
 # SYNTH_RESET, SYNTH_DONT_USE and SYNTH_THREADS, and optionally SYNTH_KEEP
-# (modules kept apart), SYNTH_STAGES (a folder for the equivalence check's
-# hints) and SYNTH_WORDS (1 for the word-level dump).
+# (modules kept apart), SYNTH_KEEP_IN_PLACE (1 to keep their ports as
+# written, each built in its place), SYNTH_STAGES (a folder for the
+# equivalence check's hints) and SYNTH_WORDS (1 for the word-level dump).
+# PORT_BUDGETS, read by the constraints, names a file outside syn/.
 
 proc setting {name} {
   if {![info exists ::env($name)] || [string trim $::env($name)] eq ""} {
@@ -58,14 +60,22 @@ foreach pattern [setting SYNTH_DONT_USE] {
 
 # Keep the units apart so that cells and multipliers can be counted per unit
 set keep [optional SYNTH_KEEP]
-if {$keep ne ""} {
+if {$keep ne "" && [optional SYNTH_KEEP_IN_PLACE] eq "1"} {
+  set_keep_hierarchy -in_place {*}$keep
+} elseif {$keep ne ""} {
   set_keep_hierarchy {*}$keep
 }
 set_design_rules -same_polarity
 set_reset_inputs [setting SYNTH_RESET]
 
 read_rtl -top $top {*}[read_file_list [setting SYNTH_FILELIST]]
-read_sdc [setting SYNTH_SDC]
+# The constraints may read only below the folders they are allowed
+set sdc_options {}
+set budgets [optional PORT_BUDGETS]
+if {$budgets ne ""} {
+  lappend sdc_options -read_dir [file dirname [file normalize $budgets]]
+}
+read_sdc {*}$sdc_options [setting SYNTH_SDC]
 
 # The word-level dump shows every multiply operator by module
 set options {}

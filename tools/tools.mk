@@ -25,24 +25,35 @@ SYNTH_RUN = mkdir -p $(SYNTH_DIR) && \
 SYNTH_REPORT = python3 tools/synth_report.py --top $(SYNTH_TOP) \
   --netlist $(SYNTH_DIR)/$(SYNTH_TOP).v --words $(SYNTH_DIR)/words.v \
   --log $(SYNTH_DIR)/synth.log --slack $(SYNTH_DIR)/slack.rpt \
-  --macro-libs '$(SYNTH_MACRO_LIBS)' | tee $(SYNTH_DIR)/summary.txt; \
+  --macro-libs '$(SYNTH_MACRO_LIBS)' --std-libs '$(SYNTH_STD_LIBS)' | tee $(SYNTH_DIR)/summary.txt; \
   exit $${PIPESTATUS[0]}
 
 # Mutants
 MUTANT_RUN = python3 tools/run_mutants.py --table dv/mutants/table.csv \
   --build $(BUILD)/mutants -j $(NPROC) $(if $(MUTANTS),--only $(MUTANTS))
 
+# Port budgets of the units from a synthesis of the whole block with the
+# units kept in place. Exit 2 means budgets were written but a path between
+# units cannot meet them, which the layout summary reports as a failure.
+PNR_DIR     = $(BUILD)/pnr
+BUDGET_DIR  = $(PNR_DIR)/budgets
+BUDGET_ARGS = --build $(BUDGET_DIR) --units $(PNR_UNITS) --filelist $(RTL_LIST) \
+  --sdc $(UNIT_SDC) --analysis-sdc $(BUDGET_SDC) \
+  --std-libs '$(SYNTH_STD_LIBS)' --macro-libs '$(SYNTH_MACRO_LIBS)' \
+  --dont-use '$(SYNTH_DONT_USE)' --reset $(SYNTH_RESET) --jobs $(NPROC)
+BUDGET_RUN = python3 tools/budgets.py $(BUDGET_ARGS)
+
 # Layout of each unit: gatesyn, laypnr under the OpenROAD flow's own
 # Makefile, then eqcheck of the routed netlist against the RTL
-PNR_DIR   = $(BUILD)/pnr
 PNR_CORES ?= 4
 PNR_RUN = python3 tools/run_pnr.py --build $(PNR_DIR) --units $(PNR_UNITS) \
   --filelist $(RTL_LIST) --config syn/config.mk --synth-sdc $(SYNTH_SDC) \
+  --budgets $(BUDGET_DIR) \
   --std-libs '$(SYNTH_STD_LIBS)' --macro-libs '$(SYNTH_MACRO_LIBS)' \
   --dont-use '$(SYNTH_DONT_USE)' --reset $(SYNTH_RESET) \
   --flow-home $(FLOW_HOME) --cores $(PNR_CORES)
 PNR_REPORT = python3 tools/pnr_report.py --build $(PNR_DIR) --units $(PNR_UNITS) \
-  --gate-results $(BUILD)/gate/results.txt \
+  --gate-results $(BUILD)/gate/results.txt --budgets $(BUDGET_DIR) \
   | tee $(PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
 
 # The whole block's netlist in Poppy, from unknown state

@@ -1,0 +1,56 @@
+# Port times of one unit netlist, for the port budgets (tools/budgets.py)
+#
+# Words: netlist, unit, clock period in ps, output file. The libraries arrive
+# in SYNTH_STD_LIBS and SYNTH_MACRO_LIBS.
+
+if {[llength $argv] != 4} {
+  puts stderr "usage: gatesyn tools/port_times.tcl NETLIST UNIT PERIOD OUTPUT"
+  exit 1
+}
+lassign $argv netlist unit period output
+
+foreach lib [concat $::env(SYNTH_STD_LIBS) $::env(SYNTH_MACRO_LIBS)] {
+  read_liberty $lib
+}
+read_verilog $netlist
+link_design -as_written $unit
+
+# Every port at the clock edge, so that slack is the period less the time
+# the unit spends on the port's worst path
+create_clock -name clk -period $period [get_ports i_clk]
+set inputs [all_inputs -no_clocks]
+set outputs [all_outputs]
+set_input_delay 0 -clock clk $inputs
+set_output_delay 0 -clock clk $outputs
+set_false_path -from [get_ports i_rst_n]
+
+set file [open $output w]
+proc dump {kind ports} {
+  upvar file file
+  foreach port $ports {
+    puts $file "$kind [get_full_name $port] [get_property $port slack_max]"
+  }
+}
+
+# Paths through the unit from input to output count in both figures
+dump any $inputs
+dump any $outputs
+
+# Register paths alone
+set_false_path -from $inputs -to $outputs
+dump registered $inputs
+dump registered $outputs
+
+# Inputs with a path through the unit to each output
+foreach port $outputs {
+  set starts {}
+  foreach pin [get_fanin -to $port -startpoints_only] {
+    if {[$pin is_top_level_port]} {
+      lappend starts [get_full_name $pin]
+    }
+  }
+  if {$starts ne {}} {
+    puts $file "through [get_full_name $port] $starts"
+  }
+}
+close $file
