@@ -12,9 +12,10 @@
 #   make coverage   line and branch coverage of the RTL over the top-level
 #                   tests, and the cover points
 #   make formal     every proof of formal/proofs.txt (PROOFS="name ...")
+#   make budgets    port budgets of the units and their check
 #   make pnr        release flow: the whole block's netlist in simulation,
-#                   then synthesis, layout and equivalence check of each
-#                   unit (PNR_UNITS="...")
+#                   port budgets, then synthesis, layout and equivalence
+#                   check of each unit (PNR_UNITS="...")
 #   make help       this list
 
 SHELL := /bin/bash
@@ -33,7 +34,7 @@ MODEL_FILES := $(call list_files,$(MODEL_LIST))
 NEEDED      := $(RTL_LIST) $(MODEL_LIST) $(RTL_FILES) $(MODEL_FILES)
 MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
-.PHONY: all help sources lint elab test synth mutants coverage formal pnr clean
+.PHONY: all help sources lint elab test synth mutants coverage formal budgets pnr clean
 
 all: lint elab test
 
@@ -78,13 +79,21 @@ formal:
 	python3 scripts/run_proofs.py --list formal/proofs.txt --logs $(BUILD)/formal/logs \
 	  $(if $(PROOFS),--only $(PROOFS))
 
+# Port budgets of the units, which fails where a path between units
+# cannot meet them
+budgets: sources
+	mkdir -p $(PNR_DIR)
+	$(BUDGET_RUN)
+
 # Release flow. The netlist of the whole block runs in simulation first,
-# then each unit is laid out in turn, and the summary fails on any step
-# that is missing or missed.
+# then each unit is laid out in turn under its port budgets, and the
+# summary fails on any step that is missing or missed. Budgets that a path
+# cannot meet (exit 2) still go to the layouts, so that both sides show it.
 pnr: sources
 	$(SYNTH_RUN)
 	mkdir -p $(PNR_DIR)
 	-$(GATE_RUN)
+	$(BUDGET_RUN) || test $$? -eq 2
 	-$(PNR_RUN)
 	$(PNR_REPORT)
 

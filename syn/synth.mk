@@ -2,6 +2,8 @@
 
 SYNTH_TOP   := tio_obt
 SYNTH_SDC   := syn/tio_obt_synth.sdc
+UNIT_SDC    := syn/tio_obt.sdc
+BUDGET_SDC  := syn/tio_obt_budget.sdc
 SYNTH_RESET := i_rst_n
 
 # Units stay modules of their own, so that cells and multipliers can be

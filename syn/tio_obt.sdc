@@ -1,15 +1,39 @@
 # Tioga-OBT timing constraints, in picoseconds
 
 set clock_period 2560
+
+# Block ports
 set input_delay_max 500
 set input_delay_min 50
 set output_delay_max 500
 set output_delay_min 0
 
+# Ports between units
+#
+# Each unit is laid out alone, so a path from a register of one unit to a
+# register of another is timed in two halves. At every boundary the output
+# delay of the driving unit plus the input delay of each receiving unit must
+# be at least the clock period plus boundary_margin. The margin holds the wire
+# and repeaters between the two units (60 ps) and the skew between their clock
+# pins (40 ps). For hold, the receiving unit takes the data as arriving at the
+# clock edge (input delay 0), and the driving unit must hold its output
+# boundary_hold_margin past the edge (output delay -50), which covers the same
+# skew. A path through a unit from one boundary to another gets the time left
+# between its two budgets.
+set boundary_margin 100
+set boundary_hold_margin 50
+
 create_clock -name clk -period $clock_period [get_ports i_clk]
 
-set inputs [all_inputs -no_clocks]
-set_input_delay -max $input_delay_max -clock clk $inputs
-set_input_delay -min $input_delay_min -clock clk $inputs
-set_output_delay -max $output_delay_max -clock clk [all_outputs]
-set_output_delay -min $output_delay_min -clock clk [all_outputs]
+# The budget file of a unit, written by make pnr from the whole block's
+# synthesis, names every port of the unit. Without one the block's own figures
+# hold on every port.
+if {[info exists ::env(PORT_BUDGETS)] && $::env(PORT_BUDGETS) ne ""} {
+  source $::env(PORT_BUDGETS)
+} else {
+  set inputs [all_inputs -no_clocks]
+  set_input_delay -max $input_delay_max -clock clk $inputs
+  set_input_delay -min $input_delay_min -clock clk $inputs
+  set_output_delay -max $output_delay_max -clock clk [all_outputs]
+  set_output_delay -min $output_delay_min -clock clk [all_outputs]
+}
