@@ -1,7 +1,9 @@
 #!/usr/bin/env python3
-"""Summary of a gatesyn run: multipliers, standard cells per unit, macros, slack."""
+"""Summary of a gatesyn run: multipliers, standard cells per unit, area, macro use, slack."""
 
 import argparse
+import gzip
+import math
 import re
 import sys
 from collections import Counter
@@ -137,14 +139,109 @@ def stray_products(modules, name, memo):
     return total
 
 
-def macro_names(paths):
-    names = set()
+def read_liberty(path):
+    opener = gzip.open if path.endswith(".gz") else open
+    with opener(path, "rt", encoding="utf-8", errors="replace") as handle:
+        return handle.read()
+
+
+def cell_areas(paths):
+    """Cell name -> area in um2, from Liberty files."""
+    areas = {}
     for path in paths:
-        with open(path, encoding="utf-8", errors="replace") as handle:
-            names.update(re.findall(r"^\s*cell\s*\(\s*\"?(\w+)", handle.read(), re.M))
-    if not names:
+        text = read_liberty(path)
+        for match in re.finditer(r"^\s*cell\s*\(\s*\"?(\w+)\"?\s*\)\s*\{\s*area\s*:\s*([\d.]+)", text, re.M):
+            areas[match.group(1)] = float(match.group(2))
+    if not areas:
+        raise ReportError("no cell areas found in " + " ".join(paths))
+    return areas
+
+
+class Shape:
+    """Words, bits and the read data and address buses of a macro."""
+
+    def __init__(self, name, text):
+        self.name = name
+        memory = re.search(r"address_width\s*:\s*(\d+)\s*;\s*word_width\s*:\s*(\d+)", text)
+        if not memory:
+            raise ReportError(f"macro {name} has no memory group")
+        self.address_bits = int(memory.group(1))
+        self.words = 2 ** self.address_bits
+        self.bits = int(memory.group(2))
+        buses = re.findall(r"^\s*bus\s*\(\s*(\w+)\s*\)\s*\{\s*bus_type\s*:\s*\w+\s*;\s*direction\s*:\s*(\w+)",
+                           text, re.M)
+        self.outputs = [bus for bus, direction in buses if direction == "output"]
+        self.addresses = [bus for bus, direction in buses if direction == "input" and "addr" in bus]
+        if not self.outputs or not self.addresses:
+            raise ReportError(f"macro {name}: read data or address bus not found")
+
+
+def macro_shapes(paths):
+    shapes = {}
+    for path in paths:
+        text = read_liberty(path)
+        starts = [match for match in re.finditer(r"^cell\s*\(\s*\"?(\w+)", text, re.M)]
+        for index, match in enumerate(starts):
+            end = starts[index + 1].start() if index + 1 < len(starts) else len(text)
+            shapes[match.group(1)] = Shape(match.group(1), text[match.start():end])
+    if not shapes:
         raise ReportError("no macro cells found in the macro Liberty files")
-    return names
+    return shapes
+
+
+def split_list(text):
+    text = text.strip()
+    if text.startswith("{") and text.endswith("}"):
+        text = text[1:-1]
+    return [part.strip() for part in text.split(",")] if text.strip() else []
+
+
+def macro_use(path, shapes):
+    """Module name -> list of (macro kind, instance, read bits, used words) of its own macros."""
+    with open(path, encoding="utf-8") as handle:
+        text = strip_text(handle.read())
+    uses = {}
+    for match in re.finditer(r"\bmodule\s+(\S+?)\s*\((.*?)\)\s*;(.*?)\bendmodule\b", text, re.S):
+        name, header, body = match.group(1), match.group(2), match.group(3)
+        ports = {word.strip() for word in header.replace("\n", " ").split(",")}
+        statements = [statement for statement in body.split(";")
+                      if statement.split() and statement.split()[0] not in KEYWORDS - {"assign"}]
+        readers = Counter()
+        for statement in statements:
+            for token in re.findall(r"\\\S+|[\w$]+(?:\[\d+\])?", statement):
+                readers[token] += 1
+        found = []
+        for statement in statements:
+            words = statement.split()
+            if words[0] not in shapes:
+                continue
+            shape = shapes[words[0]]
+            pins = dict(re.findall(r"\.(\w+)\s*\(([^()]*)\)", statement))
+            read = 0
+            for bus in shape.outputs:
+                for net in split_list(pins.get(bus, "")):
+                    net = net.split()[0] if net else net
+                    if net and (readers[net] > 1 or net in ports or net.split("[")[0] in ports):
+                        read += 1
+            moving = 0
+            for bus in shape.addresses:
+                nets = split_list(pins.get(bus, ""))
+                moving = max(moving, sum(1 for net in nets if net and not re.match(r"^\d*'[bh]", net)))
+            found.append((words[0], f"{name} {words[1].lstrip(chr(92))}", read, min(shape.words, 2 ** moving)))
+        uses[name] = found
+    return uses
+
+
+def macro_totals(modules, uses, name, memo):
+    """Macro instances below one module, over all levels, as (kind, instance, read bits, used words)."""
+    if name in memo:
+        return memo[name]
+    found = list(uses.get(name, []))
+    for cell, count in modules[name][0].items():
+        if cell in modules:
+            found += macro_totals(modules, uses, cell, memo) * count
+    memo[name] = found
+    return found
 
 
 def parse_slack(log_path, slack_path):
@@ -170,10 +267,13 @@ def main():
     parser.add_argument("--log", required=True)
     parser.add_argument("--slack", required=True)
     parser.add_argument("--macro-libs", required=True, help="Liberty files of the macros, blank separated")
+    parser.add_argument("--std-libs", required=True, help="Liberty files of the standard cells, blank separated")
     args = parser.parse_args()
 
     try:
-        macros = macro_names(args.macro_libs.split())
+        shapes = macro_shapes(args.macro_libs.split())
+        macros = set(shapes)
+        areas = cell_areas(args.std_libs.split() + args.macro_libs.split())
         netlist = parse_modules(args.netlist)
         words = parse_modules(args.words)
         for modules, path in ((netlist, args.netlist), (words, args.words)):
@@ -181,6 +281,7 @@ def main():
                 raise ReportError(f"top module {args.top} not found in {path}")
         children = instance_names(args.netlist, args.top)
         period, estimate, ideal = parse_slack(args.log, args.slack)
+        uses = macro_use(args.netlist, shapes)
     except (OSError, ReportError) as error:
         print(f"synth report: {error}", file=sys.stderr)
         return 1
@@ -189,6 +290,16 @@ def main():
     all_leaves = leaf_counts(netlist, args.top, memo)
     macro_count = sum(count for cell, count in all_leaves.items() if cell in macros)
     std_cells = sum(count for cell, count in all_leaves.items() if cell not in macros)
+    unknown = sorted(cell for cell in all_leaves if cell not in areas)
+    if unknown:
+        print(f"synth report: no area for cells {' '.join(unknown[:5])}", file=sys.stderr)
+        return 1
+    std_area = sum(count * areas[cell] for cell, count in all_leaves.items() if cell not in macros)
+    macro_area = sum(count * areas[cell] for cell, count in all_leaves.items() if cell in macros)
+    placed = macro_totals(netlist, uses, args.top, {})
+    if len(placed) != macro_count:
+        print(f"synth report: {len(placed)} macro connections read for {macro_count} macros", file=sys.stderr)
+        return 1
     mults = mult_instances(netlist, args.top, {})
     stray = stray_products(words, args.top, {})
 
@@ -216,6 +327,22 @@ def main():
             print(f"  {found} multiply operators in module {module}")
     print(f"standard cells outside macros: {std_cells}, target below {CELL_LIMIT}")
     print(f"macros: {macro_count}")
+    print(f"area: {std_area:.1f} um2 of standard cells, {macro_area:.1f} um2 of macros, "
+          f"{std_area + macro_area:.1f} um2 in all")
+    print()
+    print("Macro use, where a used bit is a read data bit that logic reads in a word that the address reaches")
+    print(f"{'macro':<22}{'count':>6}{'shape':>10}{'area um2':>10}{'used bits':>11}{'of bits':>10}{'used':>7}"
+          f"   least used")
+    for kind in sorted({entry[0] for entry in placed}):
+        entries = [entry for entry in placed if entry[0] == kind]
+        shape = shapes[kind]
+        total = len(entries) * shape.words * shape.bits
+        used = sum(read * words for _, _, read, words in entries)
+        least = min(entries, key=lambda entry: entry[2] * entry[3])
+        print(f"{kind:<22}{len(entries):>6}{f'{shape.words}x{shape.bits}':>10}{len(entries) * areas[kind]:>10.1f}"
+              f"{used:>11}{total:>10}{100.0 * used / total:>6.0f}%   {least[1]} "
+              f"({least[2]} of {shape.bits} columns, {least[3]} of {shape.words} words)")
+    print()
     print(f"worst setup slack: {estimate:.1f} ps at a period of {period:.0f} ps "
           f"(estimate of the layout), {ideal:.1f} ps with ideal clock and wires")
 
