@@ -35,7 +35,7 @@ def sdc_figures(path):
             match = re.match(r"^set\s+(\w+)\s+(-?\d+(?:\.\d+)?)\s*$", line)
             if match:
                 figures[match.group(1)] = float(match.group(2))
-    needed = ["clock_period", "boundary_margin", "boundary_hold_margin", "input_delay_max",
+    needed = ["clock_period", "boundary_margin", "boundary_hold_margin", "budget_clock_latency", "input_delay_max",
               "input_delay_min", "output_delay_max", "output_delay_min"]
     absent = [name for name in needed if name not in figures]
     if absent:
@@ -343,6 +343,7 @@ class Budget:
 
     def solve(self):
         period, margin = self.period, self.margin
+        latency = self.figures["budget_clock_latency"]
         input_max = self.figures["input_delay_max"]
         output_max = self.figures["output_delay_max"]
         earliest, latest = {}, {}
@@ -356,8 +357,8 @@ class Budget:
         # Own register times of each side
         for net, (driver, readers) in self.nets.items():
             if driver[0] == "unit":
-                registered = self.times[driver[1]][0]
-                earliest[net] = registered.get(driver[2]) or 0.0
+                registered = self.times[driver[1]][0].get(driver[2])
+                earliest[net] = 0.0 if registered is None else registered + latency
                 early_from[net] = ("register", driver[1], driver[2])
             elif driver[0] == "block":
                 earliest[net] = input_max
@@ -365,7 +366,7 @@ class Budget:
             else:
                 earliest[net] = 0.0
                 early_from[net] = ("constant",)
-            latest[net] = float("inf") if not readers else period - margin
+            latest[net] = float("inf")
             late_to[net] = ("open",)
             for reader in readers:
                 if reader[0] == "block":
@@ -374,8 +375,9 @@ class Budget:
                         latest[net], late_to[net] = limit, ("block", reader[1])
                 else:
                     spent = self.times[reader[1]][0].get(reader[2])
-                    if spent is not None and period - margin - spent < latest[net]:
-                        latest[net], late_to[net] = period - margin - spent, ("register", reader[1], reader[2])
+                    if spent is not None and period - margin - spent + latency < latest[net]:
+                        latest[net] = period - margin - spent + latency
+                        late_to[net] = ("register", reader[1], reader[2])
 
         # Paths through units, as many rounds as there are nets in a chain
         for _ in range(len(self.nets) + 1):
@@ -408,11 +410,21 @@ class Budget:
         self.earliest, self.latest = earliest, latest
         self.early_from, self.late_to = early_from, late_to
 
-        # The midpoint keeps every step of a chain in order, as both ends do
+        # The midpoint keeps every step of a chain in order, as both ends do.
+        # Where a path misses, each side takes a share of the shortfall by the
+        # time it spends, so that a side that is only a register keeps its own
+        # time and the miss shows in the unit with the logic.
         self.arrival = {}
         for net in self.nets:
-            latest_bound = min(latest[net], period - margin)
-            self.arrival[net] = float(int((earliest[net] + latest_bound) / 2))
+            early = earliest[net]
+            late = latest[net] if latest[net] != float("inf") else period - margin
+            if early <= late:
+                arrival = (early + late) / 2
+            else:
+                driver_spent = max(early, 1.0)
+                reader_spent = max(period - margin - late, 1.0)
+                arrival = early - (early - late) * driver_spent / (driver_spent + reader_spent)
+            self.arrival[net] = float(int(arrival))
 
     def hop(self, net, reader):
         driver = self.nets[net][0]
@@ -441,8 +453,10 @@ class Budget:
             if target[0] == "register":
                 hops.append((cursor, f"{target[1]} {target[2]}"))
                 end = f"{target[1]} register"
-            else:
+            elif target[0] == "block":
                 hops.append((cursor, f"block output {target[1]}"))
+            else:
+                hops.append((cursor, "the wire margin"))
             break
         steps = [start] if start else []
         steps += [self.hop(hop_net, hop_reader) for hop_net, hop_reader in hops]
