@@ -41,8 +41,13 @@ export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_figures.tcl
 # Floorplan. Units with macros get a larger core, so that their macro
 # columns fit with a channel beside each pin edge.
 export CORE_UTILIZATION ?= 50
-ifneq ($(filter $(DESIGN_NAME),tio_ingress tio_coalescer),)
+ifeq ($(DESIGN_NAME),tio_coalescer)
   export CORE_UTILIZATION = 20
+endif
+
+# The ingress macros need four columns, which a core of 20 % does not hold
+ifeq ($(DESIGN_NAME),tio_ingress)
+  export CORE_UTILIZATION = 15
 endif
 
 # Every memory of these two has four row blocks per column tile, and a core

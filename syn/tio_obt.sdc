@@ -23,6 +23,11 @@ set output_delay_min 0
 set boundary_margin 100
 set boundary_hold_margin 50
 
+# The budgets are set from times with an ideal clock, and count this much
+# clock tree in every unit on the register side of a boundary. Registers
+# launch late by it, and capture late by it.
+set budget_clock_latency 150
+
 create_clock -name clk -period $clock_period [get_ports i_clk]
 
 # The budget file of a unit, written by make pnr from the whole block's
