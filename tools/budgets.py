@@ -18,7 +18,7 @@ import subprocess
 import sys
 
 BUDGET_LINE = re.compile(
-    r"^set_(input|output)_delay -(max|min) (\S+) -clock clk \[get_ports \{(\S+)\}\]$")
+    r"^set_(input|output)_delay -(max|min) (\S+) -clock clk_io \[get_ports \{(\S+)\}\]$")
 
 
 class BudgetError(Exception):
@@ -35,7 +35,7 @@ def sdc_figures(path):
             match = re.match(r"^set\s+(\w+)\s+(-?\d+(?:\.\d+)?)\s*$", line)
             if match:
                 figures[match.group(1)] = float(match.group(2))
-    needed = ["clock_period", "boundary_margin", "boundary_hold_margin", "budget_clock_latency", "input_delay_max",
+    needed = ["clock_period", "boundary_margin", "boundary_hold_margin", "input_delay_max",
               "input_delay_min", "output_delay_max", "output_delay_min"]
     absent = [name for name in needed if name not in figures]
     if absent:
@@ -343,7 +343,6 @@ class Budget:
 
     def solve(self):
         period, margin = self.period, self.margin
-        latency = self.figures["budget_clock_latency"]
         input_max = self.figures["input_delay_max"]
         output_max = self.figures["output_delay_max"]
         earliest, latest = {}, {}
@@ -358,7 +357,7 @@ class Budget:
         for net, (driver, readers) in self.nets.items():
             if driver[0] == "unit":
                 registered = self.times[driver[1]][0].get(driver[2])
-                earliest[net] = 0.0 if registered is None else registered + latency
+                earliest[net] = 0.0 if registered is None else registered
                 early_from[net] = ("register", driver[1], driver[2])
             elif driver[0] == "block":
                 earliest[net] = input_max
@@ -375,8 +374,8 @@ class Budget:
                         latest[net], late_to[net] = limit, ("block", reader[1])
                 else:
                     spent = self.times[reader[1]][0].get(reader[2])
-                    if spent is not None and period - margin - spent + latency < latest[net]:
-                        latest[net] = period - margin - spent + latency
+                    if spent is not None and period - margin - spent < latest[net]:
+                        latest[net] = period - margin - spent
                         late_to[net] = ("register", reader[1], reader[2])
 
         # Paths through units, as many rounds as there are nets in a chain
@@ -494,7 +493,7 @@ class Budget:
             path = os.path.join(folder, unit + ".sdc")
             with open(path, "w", encoding="utf-8") as handle:
                 for kind, bound, value, bit in entries:
-                    handle.write(f"set_{kind}_delay -{bound} {value:.0f} -clock clk [get_ports {{{bit}}}]\n")
+                    handle.write(f"set_{kind}_delay -{bound} {value:.0f} -clock clk_io [get_ports {{{bit}}}]\n")
             paths[unit] = path
         return paths
 
