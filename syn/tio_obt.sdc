@@ -23,17 +23,17 @@ set output_delay_min 0
 set boundary_margin 100
 set boundary_hold_margin 50
 
-# The budgets are set from times with an ideal clock, and count this much
-# clock tree in every unit on the register side of a boundary. Registers
-# launch late by it, and capture late by it.
-set budget_clock_latency 150
-
 create_clock -name clk -period $clock_period [get_ports i_clk]
 
 # The budget file of a unit, written by make pnr from the whole block's
-# synthesis, names every port of the unit. Without one the block's own figures
-# hold on every port.
+# synthesis, names every port of the unit. Its delays refer to clk_io, which
+# stands for the clock at the registers of the other units. We assume the
+# block's clock tree brings that clock to every unit's registers at one time,
+# so the layout gives clk_io the clock latency of the unit's own registers
+# once its tree is built. Without a budget file the block's own figures hold
+# on every port.
 if {[info exists ::env(PORT_BUDGETS)] && $::env(PORT_BUDGETS) ne ""} {
+  create_clock -name clk_io -period $clock_period
   source $::env(PORT_BUDGETS)
 } else {
   set inputs [all_inputs -no_clocks]
