@@ -18,7 +18,7 @@ import subprocess
 import sys
 
 BUDGET_LINE = re.compile(
-    r"^set_(input|output)_delay -(max|min) (\S+) -clock clk_io \[get_ports \{(\S+)\}\]$")
+    r"^set_(input|output)_delay -(max|min) (\S+) -clock (clk_io|clk -add_delay) \[get_ports \{(\S+)\}\]$")
 
 
 class BudgetError(Exception):
@@ -35,7 +35,8 @@ def sdc_figures(path):
             match = re.match(r"^set\s+(\w+)\s+(-?\d+(?:\.\d+)?)\s*$", line)
             if match:
                 figures[match.group(1)] = float(match.group(2))
-    needed = ["clock_period", "boundary_margin", "boundary_hold_margin", "input_delay_max",
+    needed = ["clock_period", "boundary_margin", "boundary_input_min", "boundary_output_min",
+              "input_delay_max",
               "input_delay_min", "output_delay_max", "output_delay_min"]
     absent = [name for name in needed if name not in figures]
     if absent:
@@ -472,7 +473,7 @@ class Budget:
             if driver[0] == "unit":
                 if internal:
                     late = self.period - self.arrival[net]
-                    early = -figures["boundary_hold_margin"]
+                    early = figures["boundary_output_min"]
                 else:
                     late, early = figures["output_delay_max"], figures["output_delay_min"]
                 lines[driver[1]].append(("output", "max", late, driver[2]))
@@ -481,7 +482,7 @@ class Budget:
                 if reader[0] != "unit":
                     continue
                 if internal:
-                    late, early = self.arrival[net] + self.margin, 0.0
+                    late, early = self.arrival[net] + self.margin, figures["boundary_input_min"]
                 elif driver[0] == "block":
                     late, early = figures["input_delay_max"], figures["input_delay_min"]
                 else:
@@ -493,7 +494,8 @@ class Budget:
             path = os.path.join(folder, unit + ".sdc")
             with open(path, "w", encoding="utf-8") as handle:
                 for kind, bound, value, bit in entries:
-                    handle.write(f"set_{kind}_delay -{bound} {value:.0f} -clock clk_io [get_ports {{{bit}}}]\n")
+                    clock = "clk_io" if bound == "max" else "clk -add_delay"
+                    handle.write(f"set_{kind}_delay -{bound} {value:.0f} -clock {clock} [get_ports {{{bit}}}]\n")
             paths[unit] = path
         return paths
 
@@ -507,7 +509,9 @@ def read_budget_file(path):
             match = BUDGET_LINE.match(line.strip())
             if not match:
                 raise BudgetError(f"{path}:{number}: line not understood")
-            kind, bound, value, bit = match.groups()
+            kind, bound, value, clock, bit = match.groups()
+            if (bound == "max") != (clock == "clk_io"):
+                raise BudgetError(f"{path}:{number}: {bound} delay on the wrong clock")
             key = (kind, bound, bit)
             if key in budgets:
                 raise BudgetError(f"{path}:{number}: {bit} has a second {kind} {bound} delay")
@@ -519,7 +523,7 @@ def check(boundaries, figures, folder, units):
     """Problems of the budget files against the netlist's boundaries."""
     period = figures["clock_period"]
     margin = figures["boundary_margin"]
-    hold_margin = figures["boundary_hold_margin"]
+
     budgets = {}
     problems = []
     for unit in units:
@@ -551,9 +555,9 @@ def check(boundaries, figures, folder, units):
             if late_out + late_in < period + margin:
                 problems.append(f"{name}: {late_out:.0f} + {late_in:.0f} ps is below "
                                 f"{period + margin:.0f} ps")
-            if early_out + early_in > -hold_margin:
+            if early_out + early_in > 0:
                 problems.append(f"{name}: minimum delays {early_out:.0f} + {early_in:.0f} ps "
-                                f"are above {-hold_margin:.0f} ps")
+                                f"are above 0 ps")
     if not boundaries_checked:
         problems.append("no boundary between units found")
     return boundaries_checked, problems

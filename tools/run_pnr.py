@@ -94,9 +94,8 @@ class Unit:
                    f"FLOW_HOME={args.flow_home}", f"WORK_HOME={self.layout}",
                    f"OPENROAD_EXE={shutil.which('laypnr')}", f"SYNTH_NETLIST_FILES={netlist}",
                    f"NUM_CORES={args.cores}", "finish"]
-        env = dict(os.environ, PORT_BUDGETS=self.budgets,
-                   PRE_FLOORPLAN_TCL=os.path.abspath(os.path.join(os.path.dirname(__file__), "align_clocks.tcl")))
-        self.step("layout", command, args.layout_timeout, cwd=self.layout, env=env)
+        self.step("layout", command, args.layout_timeout, cwd=self.layout,
+                  env=dict(os.environ, PORT_BUDGETS=self.budgets))
         routed = os.path.join(self.layout, "results", "asap7", self.name, "base", "6_final.v")
         if not os.path.isfile(routed):
             raise StepError(f"layout wrote no {routed}")
