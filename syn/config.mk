@@ -38,6 +38,11 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 # Per-corner slack, cells and unrouted nets for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_figures.tcl
 
+# The port budgets take their clock latency from the finished clock tree.
+# The repair right after the tree still sees clk_io without latency, and the
+# one after global routing sees it in full.
+export POST_CTS_TCL = $(SYN_DIR)/io_latency.tcl
+
 # Floorplan. Units with macros get a larger core, so that their macro
 # columns fit with a channel beside each pin edge.
 export CORE_UTILIZATION ?= 50

@@ -14,24 +14,28 @@ set output_delay_min 0
 # register of another is timed in two halves. At every boundary the output
 # delay of the driving unit plus the input delay of each receiving unit must
 # be at least the clock period plus boundary_margin. The margin holds the wire
-# and repeaters between the two units (60 ps) and the skew between their clock
-# pins (40 ps). For hold, the receiving unit takes the data as arriving at the
-# clock edge (input delay 0), and the driving unit must hold its output
-# boundary_hold_margin past the edge (output delay -50), which covers the same
-# skew. A path through a unit from one boundary to another gets the time left
-# between its two budgets.
+# and repeaters between the two units (60 ps) and the skew between the clocks
+# of their registers (40 ps). A path through a unit from one boundary to
+# another gets the time left between its two budgets.
+#
+# The maximum delays refer to clk_io, which stands for the clock at the
+# registers of the other units. We assume the block's clock tree brings that
+# clock to every unit's registers at one time, so once a unit's tree is built
+# the layout gives clk_io the median clock latency of the unit's registers
+# (io_latency.tcl).
+#
+# The minimum delays refer to clk at the unit's clock pin, which comes before
+# every register behind it, so the receiving unit's own tree covers the skew.
+# At every boundary they must add up to at most 0.
 set boundary_margin 100
-set boundary_hold_margin 50
+set boundary_input_min 0
+set boundary_output_min 0
 
 create_clock -name clk -period $clock_period [get_ports i_clk]
 
 # The budget file of a unit, written by make pnr from the whole block's
-# synthesis, names every port of the unit. Its delays refer to clk_io, which
-# stands for the clock at the registers of the other units. We assume the
-# block's clock tree brings that clock to every unit's registers at one time,
-# so the layout gives clk_io the clock latency of the unit's own registers
-# once its tree is built. Without a budget file the block's own figures hold
-# on every port.
+# synthesis, names every port of the unit. Without one the block's own
+# figures hold on every port.
 if {[info exists ::env(PORT_BUDGETS)] && $::env(PORT_BUDGETS) ne ""} {
   create_clock -name clk_io -period $clock_period
   source $::env(PORT_BUDGETS)
