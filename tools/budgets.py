@@ -21,6 +21,13 @@ BUDGET_LINE = re.compile(
     r"^set_(input|output)_delay -(max|min) (\S+) -clock (clk_io|clk -add_delay) \[get_ports \{(\S+)\}\]$")
 
 
+# A path through a unit from port to port is counted at twice its time in
+# synthesis. The midpoints leave such a path no more than the time counted
+# for it, and the wires to its two ports are not in the synthesis estimate
+# (53 ps there and 98 ps in the layout of tio_coalescer).
+THROUGH_FACTOR = 2.0
+
+
 class BudgetError(Exception):
     pass
 
@@ -339,7 +346,7 @@ class Budget:
                     continue
                 spent = [value for value in (any_path.get(bit), any_path.get(output)) if value is not None]
                 if spent:
-                    pairs.append((bit, output, min(spent)))
+                    pairs.append((bit, output, THROUGH_FACTOR * min(spent)))
         return pairs
 
     def solve(self):

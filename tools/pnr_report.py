@@ -106,7 +106,7 @@ def unit_row(build, unit):
         row += [f"{figures[f'setup_wns_{corner}']:.1f}/{figures[f'setup_tns_{corner}']:.1f}",
                 f"{figures[f'hold_wns_{corner}']:.1f}/{figures[f'hold_tns_{corner}']:.1f}"]
     minutes = sum(seconds for seconds in read_seconds(os.path.join(folder, "status.txt"))) / 60
-    row += [str(drc), f"{figures['unrouted']:.0f}", verdict, f"{minutes:.0f}"]
+    row += [str(drc), f"{figures['unrouted']:.0f}", verdict, f"{minutes:.1f}"]
     return row, problems
 
 
