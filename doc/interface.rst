@@ -468,9 +468,46 @@ read as zero and are ignored on write.
        ``VALID``. ``INSTR`` and ``KSET`` have no meaning while ``VALID`` is
        clear.
 
-Register accesses complete without wait states, except ``SUB`` and ``RMAP``,
-which take a few cycles because they reach a memory. Every register and
-counter reads zero after reset except ``ID`` and ``STATUS``.
+Register accesses complete without wait states, with two exceptions. Reads of
+``UNMAPPED``, ``SPLITS``, ``DROPS``, ``CONFLATIONS`` and the ``KSET``
+registers take exactly one wait state, so ``PREADY`` is high in the second
+access cycle. ``SUB`` and ``RMAP`` accesses take a few cycles because they
+reach a memory. Every register and counter reads zero after reset except
+``ID`` and ``STATUS``.
+
+Counter reads
+~~~~~~~~~~~~~
+
+Each counter event is counted in one particular cycle, given in the table
+below. A counter read returns the number of events counted since reset in the
+cycles before the read's setup cycle, modulo 2^32. An event counted in the
+setup cycle or later is not included, however long the access waits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - An event is counted in cycle
+   * - ``UNMAPPED``
+     - t + 2, where t is the handshake cycle of the dropped event
+   * - ``SPLITS``
+     - t + 3, where t is the handshake cycle of the event that touched the
+       65th slot
+   * - ``CONFLATIONS``
+     - The cycle after the queue manager folds the job into the pending
+       record. This is not seen at the ports, but it is never later than the
+       cycle in which that record is granted (``o_arb_grant``).
+   * - ``DROPS``
+     - The cycle after the queue manager drops the record. This is not seen at
+       the ports.
+
+For example, an event for an unmapped instrument accepted in cycle 100 is
+counted in cycle 102. A read of ``UNMAPPED`` whose setup cycle is 102 does
+not include it, and one whose setup cycle is 103 does. A read whose setup cycle
+fell inside reset is timed from its first access cycle instead.
+
+No event is counted during the reset sweep, so a counter read in the sweep
+returns zero, again with one wait state.
 
 An access gets ``PSLVERR`` and has no side effect when its address is not in
 the table, is not word-aligned or writes a read-only register, when a write has
