@@ -1,9 +1,11 @@
 // APB4 register unit and reset sweep.
 // An access is decoded in its setup cycle, so the response of every register
-// held here is ready in the first access cycle with no wait state. SUB and RMAP
-// reach memories in other units through request and acknowledge pairs, and the
-// access waits for the acknowledge. After reset the unit walks o_init_addr over
-// the 512 rows that the other units clear.
+// held in flops is ready in the first access cycle with no wait state. The
+// counters and the kernel set weights are kept in small memories here and read
+// in the setup cycle, so they answer one cycle later. SUB and RMAP reach
+// memories in other units through request and acknowledge pairs, and the access
+// waits for the acknowledge. After reset the unit walks o_init_addr over the
+// 512 rows that the other units clear.
 module tio_csr
   import tio_pkg::*;
 (
@@ -111,8 +113,26 @@ module tio_csr
   localparam int unsigned RMAP_VALID_BIT = 31;
   localparam jsel_t J_MAX = jsel_t'(NUM_OUTPUTS - 1);
 
+  // Counter index, as tio_counters numbers them
+  localparam int unsigned NUM_COUNTERS = 2 + 2 * NUM_CORES;
+  localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
+  localparam int unsigned COUNTER_UNMAPPED = 0;
+  localparam int unsigned COUNTER_SPLITS = 1;
+  localparam int unsigned COUNTER_DROPS = 2;
+  localparam int unsigned COUNTER_CONFLATIONS = COUNTER_DROPS + NUM_CORES;
+
+  // Kernel set memory, two rows a set. The low row holds W0, W1 and W4, the
+  // high row W2 and W3, so each register reads one row.
+  localparam int unsigned KSET_ROWS = 2 * NUM_KSETS;
+  localparam int unsigned KSET_ROW_W = 3 * WEIGHT_W;
+  localparam int unsigned KSET_ROW_ADDR_W = $clog2(KSET_ROWS);
+  localparam int unsigned KSET_HIGH_LSB = 2 * WEIGHT_W;
+
   typedef logic [KSET_FIELD_W-1:0] kset_field_t;
   typedef logic [CORE_FIELD_W-1:0] core_field_t;
+  typedef logic [COUNTER_W-1:0] counter_t;
+  typedef logic [KSET_ROW_W-1:0] kset_row_t;
+  typedef logic [KSET_ROW_ADDR_W-1:0] kset_row_addr_t;
 
   // Address decode
   // The same decode serves the read mux in the setup cycle and the write
@@ -137,6 +157,8 @@ module tio_csr
   core_t       core_index;
   core_field_t core_field;
   slot_t       slot_index;
+  logic        sel_counter;
+  counter_t    counter_index;
   logic        defined;
   logic        writable;
 
@@ -176,6 +198,19 @@ module tio_csr
     sel_rmap = (i_paddr >= RMAP_BASE) && (i_paddr < RMAP_END);
     slot_index = sel_sub ? slot_t'(sub_offset >> WORD_LSB) : slot_t'(rmap_offset >> WORD_LSB);
 
+    sel_counter = sel_unmapped || sel_splits || (sel_core
+      && ((core_field == core_field_t'(FIELD_DROPS))
+      || (core_field == core_field_t'(FIELD_CONFLATIONS))));
+    if (sel_splits) begin
+      counter_index = counter_t'(COUNTER_SPLITS);
+    end else if (sel_core && (core_field == core_field_t'(FIELD_DROPS))) begin
+      counter_index = counter_t'(COUNTER_DROPS) + counter_t'(core_index);
+    end else if (sel_core) begin
+      counter_index = counter_t'(COUNTER_CONFLATIONS) + counter_t'(core_index);
+    end else begin
+      counter_index = counter_t'(COUNTER_UNMAPPED);
+    end
+
     defined = aligned && (sel_id || sel_status || sel_error || sel_unmapped || sel_splits
       || sel_map_cmd || sel_kw01 || sel_kw23 || sel_kw4 || sel_kcmd || sel_kset || sel_core
       || sel_sub || sel_rmap);
@@ -191,34 +226,13 @@ module tio_csr
   map_call_t                    map_cmd_r;
   weights_t                     staged_weights_r;
   kset_t                        kcmd_r;
-  weights_t   [  NUM_KSETS-1:0] kset_weights_r;
+  logic       [  NUM_KSETS-1:0] kset_written_r;
   mask_t      [  NUM_CORES-1:0] interest_r;
   jsel_t      [  NUM_CORES-1:0] jsel_r;
   prio_t      [  NUM_CORES-1:0] prio_r;
   threshold_t [  NUM_CORES-1:0] threshold_r;
-  count_t                       unmapped_count_r;
-  count_t                       split_count_r;
-  count_t     [  NUM_CORES-1:0] drop_count_r;
-  count_t     [  NUM_CORES-1:0] conflation_count_r;
 
   logic                         map_busy;
-
-  // Counters
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      unmapped_count_r   <= '0;
-      split_count_r      <= '0;
-      drop_count_r       <= '0;
-      conflation_count_r <= '0;
-    end else begin
-      unmapped_count_r <= unmapped_count_r + COUNT_W'(i_unmapped_inc);
-      split_count_r    <= split_count_r + COUNT_W'(i_split_inc);
-      for (int c = 0; c < NUM_CORES; c++) begin
-        drop_count_r[c]       <= drop_count_r[c] + COUNT_W'(i_drop_inc[c]);
-        conflation_count_r[c] <= conflation_count_r[c] + COUNT_W'(i_conflation_inc[c]);
-      end
-    end
-  end
 
   // A call counts as busy in the cycle after it too, because the ingress may
   // show its own busy flag one cycle late.
@@ -227,27 +241,9 @@ module tio_csr
   // Read mux
   data_t read_data;
 
+  // Counters and kernel sets read zero here, their data comes a cycle later.
   always_comb begin
-    data_t kset_word;
     data_t core_word;
-
-    kset_word = '0;
-    unique case (kset_field)
-      kset_field_t'(0): begin
-        kset_word[WEIGHT_LO_LSB+:WEIGHT_W] = kset_weights_r[kset_index][0];
-        kset_word[WEIGHT_HI_LSB+:WEIGHT_W] = kset_weights_r[kset_index][1];
-      end
-      kset_field_t'(1): begin
-        kset_word[WEIGHT_LO_LSB+:WEIGHT_W] = kset_weights_r[kset_index][2];
-        kset_word[WEIGHT_HI_LSB+:WEIGHT_W] = kset_weights_r[kset_index][3];
-      end
-      kset_field_t'(2): begin
-        kset_word[WEIGHT_LO_LSB+:WEIGHT_W] = kset_weights_r[kset_index][4];
-      end
-      default: begin
-        kset_word = '0;
-      end
-    endcase
 
     core_word = '0;
     unique case (core_field)
@@ -264,12 +260,6 @@ module tio_csr
       core_field_t'(FIELD_CREDIT): begin
         core_word[CREDIT_W-1:0] = i_credit[core_index];
       end
-      core_field_t'(FIELD_DROPS): begin
-        core_word = drop_count_r[core_index];
-      end
-      core_field_t'(FIELD_CONFLATIONS): begin
-        core_word = conflation_count_r[core_index];
-      end
       default: begin
         core_word = '0;
       end
@@ -285,12 +275,6 @@ module tio_csr
     end
     if (sel_error) begin
       read_data[NUM_CORES-1:0] = error_r;
-    end
-    if (sel_unmapped) begin
-      read_data = unmapped_count_r;
-    end
-    if (sel_splits) begin
-      read_data = split_count_r;
     end
     if (sel_map_cmd) begin
       read_data[MAP_INSTR_LSB+:INSTR_W] = map_cmd_r.instr;
@@ -312,9 +296,6 @@ module tio_csr
     if (sel_kcmd) begin
       read_data[KSET_W-1:0] = kcmd_r;
     end
-    if (sel_kset) begin
-      read_data = kset_word;
-    end
     if (sel_core) begin
       read_data = core_word;
     end
@@ -324,6 +305,7 @@ module tio_csr
   logic write_error;
   logic access_error;
   logic memory_access;
+  logic late_read;
 
   assign write_error = !writable || (i_pstrb != FULL_STROBE)
     || (sel_core && (core_field == core_field_t'(FIELD_CFG))
@@ -331,34 +313,121 @@ module tio_csr
     || (sel_map_cmd && map_busy);
   assign access_error = !defined || (i_pwrite && write_error);
   assign memory_access = (sel_sub || sel_rmap) && !access_error;
+  assign late_read = (sel_counter || sel_kset) && !i_pwrite && !access_error;
 
   // Transfer control
   // A transfer is decoded in the first cycle that PSEL is seen without one in
   // progress. That is the setup cycle, unless setup fell inside reset.
-  logic   active_r;
-  logic   pready_r;
-  logic   pslverr_r;
-  data_t  prdata_r;
-  logic   mem_pending_r;
-  logic   mem_is_sub_r;
-  logic   mem_write_r;
-  slot_t  mem_slot_r;
-  cores_t mem_wdata_r;
-  logic   write_ok_r;
+  logic  active_r;
+  logic  pready_r;
+  logic  pslverr_r;
+  data_t prdata_r;
+  logic  mem_pending_r;
+  logic  late_read_r;
+  logic  write_ok_r;
 
-  logic   decode;
-  logic   done;
-  logic   write_fire;
-  logic   sub_done;
-  logic   rmap_done;
+  logic  decode;
+  logic  done;
+  logic  write_fire;
+  logic  sub_done;
+  logic  rmap_done;
+  data_t late_data;
 
   assign decode = i_psel && !active_r;
   assign done = i_psel && i_penable && pready_r;
   assign write_fire = done && write_ok_r;
-  assign o_sub_req = mem_pending_r && mem_is_sub_r && !init_r && i_rst_n;
-  assign o_rmap_req = mem_pending_r && !mem_is_sub_r && !init_r && i_rst_n;
+  assign o_sub_req = mem_pending_r && sel_sub && !init_r && i_rst_n;
+  assign o_rmap_req = mem_pending_r && !sel_sub && !init_r && i_rst_n;
   assign sub_done = o_sub_req && i_sub_ack;
   assign rmap_done = o_rmap_req && i_rmap_ack;
+
+  // Counters
+  logic   counter_read;
+  logic   counter_valid;
+  count_t counter_data;
+
+  assign counter_read = decode && sel_counter && late_read && i_rst_n;
+
+  tio_counters #(
+    .NUM_COUNTERS(NUM_COUNTERS),
+    .INDEX_W     (COUNTER_W)
+  ) u_counters (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_init          (o_init),
+    .i_init_addr     (o_init_addr),
+    .i_unmapped_inc  (i_unmapped_inc),
+    .i_split_inc     (i_split_inc),
+    .i_drop_inc      (i_drop_inc),
+    .i_conflation_inc(i_conflation_inc),
+    .i_read          (counter_read),
+    .i_read_sel      (counter_index),
+    .o_read_valid    (counter_valid),
+    .o_read_data     (counter_data)
+  );
+
+  // Kernel set memory
+  //
+  // A KCMD write puts the low row in its decode cycle and the high row in its
+  // completing cycle, from the staged weights, which no other write can change
+  // in between. The next transfer starts after both, so a KSET read in its
+  // setup cycle never meets a write. A set that was never loaded reads zero.
+  logic           kset_wen;
+  kset_row_addr_t kset_waddr;
+  kset_row_t      kset_wdata;
+  logic           kset_ren;
+  kset_row_addr_t kset_raddr;
+  kset_row_t      kset_rdata;
+  data_t          kset_word;
+
+  assign kset_wen = i_rst_n
+    && ((decode && sel_kcmd && i_pwrite && !access_error) || o_kset_wr_valid);
+  assign kset_waddr = {o_kset_wr_sel, o_kset_wr_valid};
+
+  always_comb begin
+    kset_wdata = '0;
+    if (o_kset_wr_valid) begin
+      kset_wdata[0+:WEIGHT_W] = staged_weights_r[2];
+      kset_wdata[WEIGHT_W+:WEIGHT_W] = staged_weights_r[3];
+    end else begin
+      kset_wdata[0+:WEIGHT_W] = staged_weights_r[0];
+      kset_wdata[WEIGHT_W+:WEIGHT_W] = staged_weights_r[1];
+      kset_wdata[KSET_HIGH_LSB+:WEIGHT_W] = staged_weights_r[4];
+    end
+  end
+
+  assign kset_ren   = decode && sel_kset && late_read && i_rst_n;
+  assign kset_raddr = {kset_index, kset_field == kset_field_t'(1)};
+
+  tio_ram_1r1w #(
+    .DEPTH    (KSET_ROWS),
+    .WIDTH    (KSET_ROW_W),
+    .USE_MACRO(1'b1)
+  ) u_ksets (
+    .i_clk  (i_clk),
+    .i_ren  (kset_ren),
+    .i_raddr(kset_raddr),
+    .o_rdata(kset_rdata),
+    .i_wen  (kset_wen),
+    .i_waddr(kset_waddr),
+    .i_wdata(kset_wdata)
+  );
+
+  // APB holds the address, so the decode still names the register a cycle on.
+  always_comb begin
+    kset_word = '0;
+    if (kset_field == kset_field_t'(2)) begin
+      kset_word[WEIGHT_LO_LSB+:WEIGHT_W] = kset_rdata[KSET_HIGH_LSB+:WEIGHT_W];
+    end else begin
+      kset_word[WEIGHT_LO_LSB+:WEIGHT_W] = kset_rdata[0+:WEIGHT_W];
+      kset_word[WEIGHT_HI_LSB+:WEIGHT_W] = kset_rdata[WEIGHT_W+:WEIGHT_W];
+    end
+    if (!kset_written_r[kset_index]) begin
+      kset_word = '0;
+    end
+  end
+
+  assign late_data = sel_kset ? kset_word : counter_data;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -367,28 +436,26 @@ module tio_csr
       pslverr_r <= 1'b0;
       prdata_r <= '0;
       mem_pending_r <= 1'b0;
-      mem_is_sub_r <= 1'b0;
-      mem_write_r <= 1'b0;
-      mem_slot_r <= '0;
-      mem_wdata_r <= '0;
+      late_read_r <= 1'b0;
       write_ok_r <= 1'b0;
     end else begin
       if (decode) begin
         active_r <= 1'b1;
-        pready_r <= !memory_access;
+        pready_r <= !memory_access && !late_read;
         pslverr_r <= access_error;
         prdata_r <= (access_error || i_pwrite) ? '0 : read_data;
         mem_pending_r <= memory_access;
-        mem_is_sub_r <= sel_sub;
-        mem_write_r <= i_pwrite;
-        mem_slot_r <= slot_index;
-        mem_wdata_r <= i_pwdata[NUM_CORES-1:0];
+        late_read_r <= late_read;
         write_ok_r <= i_pwrite && !access_error && !memory_access;
+      end else if (late_read_r) begin
+        late_read_r <= 1'b0;
+        pready_r <= 1'b1;
+        prdata_r <= late_data;
       end else if (sub_done || rmap_done) begin
         mem_pending_r <= 1'b0;
         pready_r <= 1'b1;
         prdata_r <= '0;
-        if (sub_done && !mem_write_r) begin
+        if (sub_done && !i_pwrite) begin
           prdata_r[NUM_CORES-1:0] <= i_sub_rdata;
         end
         if (rmap_done) begin
@@ -409,10 +476,12 @@ module tio_csr
   assign o_pslverr = pslverr_r && o_pready;
   assign o_prdata = prdata_r;
 
-  assign o_sub_write = mem_write_r;
-  assign o_sub_slot = mem_slot_r;
-  assign o_sub_wdata = mem_wdata_r;
-  assign o_rmap_slot = mem_slot_r;
+  // APB holds the address and data until the access completes, so the
+  // requests take them straight from the bus.
+  assign o_sub_write = i_pwrite;
+  assign o_sub_slot = slot_index;
+  assign o_sub_wdata = i_pwdata[NUM_CORES-1:0];
+  assign o_rmap_slot = slot_index;
 
   // Command pulses, in the completing cycle
   // Map calls and credits leave in the cycle the write completes, so a read
@@ -440,7 +509,7 @@ module tio_csr
       map_cmd_r <= '0;
       staged_weights_r <= '0;
       kcmd_r <= '0;
-      kset_weights_r <= '0;
+      kset_written_r <= '0;
       interest_r <= '0;
       jsel_r <= '0;
       prio_r <= '0;
@@ -472,7 +541,7 @@ module tio_csr
       end
       if (o_kset_wr_valid) begin
         kcmd_r <= o_kset_wr_sel;
-        kset_weights_r[o_kset_wr_sel] <= staged_weights_r;
+        kset_written_r[o_kset_wr_sel] <= 1'b1;
       end
 
       if (write_field == core_field_t'(FIELD_INTEREST)) begin
@@ -582,6 +651,20 @@ module tio_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
     {o_map_valid, o_kset_wr_valid, o_credit_valid}
   ));
+
+  a_counter_answers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    late_read_r && sel_counter |-> counter_valid);
+
+  a_counter_read_alone :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) counter_valid |-> late_read_r);
+
+  a_kset_read_apart_from_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(kset_ren && kset_wen));
+
+  a_kset_rows_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    kset_wen && !o_kset_wr_valid |=> o_kset_wr_valid);
 
   a_map_call_not_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_map_valid |-> !map_busy);

@@ -14,5 +14,6 @@ rtl/tio_matcher.sv
 rtl/tio_qm_lane.sv
 rtl/tio_queue_mgr.sv
 rtl/tio_egress.sv
+rtl/tio_counters.sv
 rtl/tio_csr.sv
 rtl/tio_obt.sv
