@@ -463,6 +463,10 @@ module tio_coalescer
   a_space_respected :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ring_alloc |-> ring_used_r + RING_CNT_W'(ring_alloc_r) < RING_CNT_W'(OPRING_DEPTH));
+
+  // A 65th slot starts the next batch
+  c_split_65th_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) split);
 `endif
 
 endmodule

@@ -349,6 +349,54 @@ module tio_egress
   a_buffer_fill_consistent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     fill_r == buf_fill_r + fill_t'(head_valid_r));
+
+  // Aging. A core that waited last cycle and now sits one level higher
+  // under the same PRIO was promoted by its wait count.
+  prio_t  [NUM_CORES-1:0] prio_r;
+  prio_t  [NUM_CORES-1:0] eff_prio_r;
+  cores_t                 waited_r;
+  logic   [NUM_PRIOS-2:0] promoted;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_r     <= '0;
+      eff_prio_r <= '0;
+      waited_r   <= '0;
+    end else begin
+      prio_r     <= i_prio;
+      eff_prio_r <= eff_prio;
+      waited_r   <= request & ~grant;
+    end
+  end
+
+  always_comb begin
+    promoted = '0;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int p = 0; p < NUM_PRIOS - 1; p++) begin
+        if (waited_r[c] && (i_prio[c] == prio_r[c]) && (eff_prio_r[c] == prio_t'(p))
+            && (eff_prio[c] == prio_t'(p + 1))) begin
+          promoted[p] = 1'b1;
+        end
+      end
+    end
+  end
+
+  c_age_promote_0to1 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) promoted[0]);
+
+  c_age_promote_1to2 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) promoted[1]);
+
+  c_age_promote_2to3 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) promoted[2]);
+
+  // Credits and output buffer
+  c_credit_saturate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_credit_overflow != '0);
+
+  c_out_buffer_full_stalled :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    fill_r == fill_t'(OUT_FIFO_DEPTH) && o_m_tvalid && !i_m_tready);
 `endif
 
 endmodule

@@ -530,6 +530,38 @@ module tio_remap
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     applied_s1_r && !marks_done_r && (state_r != ST_IDLE) && !i_init
     |-> ##[0:BUBBLE_WAIT+4] mark_emit);
+
+  // Remap cases, told apart when the call's own word is written. The word
+  // register still holds the called instrument's entry from before the call.
+  logic call_write;
+  logic new_was_valid;
+  logic new_was_here;
+
+  assign call_write = (state_r == ST_WRITE_NEW) && write_go;
+  assign new_was_valid = new_entry[ENTRY_VALID_BIT];
+  assign new_was_here = new_entry[ENTRY_SLOT_LSB+:SLOT_W] == call_r.slot;
+
+  c_remap_new :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    call_write && call_r.map && !old_valid_r && !new_was_valid);
+  c_remap_replace :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) call_write && old_other);
+  c_remap_move :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    call_write && call_r.map && new_was_valid && !new_was_here);
+  c_remap_kset_only :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    call_write && call_r.map && new_was_valid && new_was_here);
+  c_remap_unmap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    call_write && !call_r.map && new_was_valid);
+
+  // Writes held off by a fresh write-back
+  c_remap_retry_new :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) state_r == ST_WRITE_NEW && !write_go);
+  c_remap_retry_old :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r == ST_WRITE_OLD && old_clear && !write_go);
 `endif
 
 endmodule

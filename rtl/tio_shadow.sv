@@ -279,6 +279,36 @@ module tio_shadow
       o_upd_valid && o_upd.ev.mapped |-> !$isunknown(
       {o_upd.bid, o_upd.ask, o_upd.mask}
   ));
+
+  // Opcodes
+  c_op_update :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      mod_mapped && mod_ev_r.opcode == OP_UPDATE);
+
+  c_op_insert :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      mod_mapped && mod_ev_r.opcode == OP_INSERT);
+
+  c_op_delete :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      mod_mapped && mod_ev_r.opcode == OP_DELETE);
+
+  c_op_resync :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      mod_mapped && mod_ev_r.opcode == OP_RESYNC);
+
+  c_insert_level15 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      mod_mapped && mod_ev_r.opcode == OP_INSERT && mod_ev_r.level == level_t'(LAST_LEVEL));
+
+  c_delete_level15 :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      mod_mapped && mod_ev_r.opcode == OP_DELETE && mod_ev_r.level == level_t'(LAST_LEVEL));
+
+  // Own row taken from the beat ahead, which writes it in this beat's read cycle
+  c_back_to_back_row :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      mod_mapped && out_ev_r.side == mod_ev_r.side && use_out != '0);
 `endif
 
 endmodule
