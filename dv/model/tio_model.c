@@ -1711,3 +1711,11 @@ unsigned tio_model_beats_owed(void)
   ensure_init();
   return records_owed() + m.grant_count;
 }
+
+// Records of a core that may be pending, the staged one included. Records
+// that a possible drop may have removed still count.
+unsigned tio_model_pending(uint32_t core)
+{
+  ensure_init();
+  return core < TIO_NUM_CORES ? m.maybe_pending_count[core] : 0u;
+}

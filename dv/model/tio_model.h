@@ -44,6 +44,7 @@ void tio_model_final(uint64_t cycle, uint32_t drained);
 unsigned tio_model_errors(void);
 unsigned tio_model_checks(void);
 unsigned tio_model_beats_owed(void);
+unsigned tio_model_pending(uint32_t core);
 
 #ifdef __cplusplus
 }

@@ -7,6 +7,7 @@ dv/tb/tio_tb_apb_if.sv
 dv/tb/tio_tb_axis_if.sv
 dv/tb/tio_tb_pkg.sv
 dv/tb/tio_tb_tests.sv
+dv/tb/tio_tb_cover.sv
 dv/tb/tb.sv
 dv/model/tio_model.c
 dv/model/tio_arb_model.c

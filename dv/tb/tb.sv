@@ -61,6 +61,19 @@ module tb;
     .o_arb_room  (arb_room)
   );
 
+  tio_tb_cover u_cover (
+    .i_clk      (clk),
+    .i_rst_n    (rst_n),
+    .i_s_tvalid (event_axis.tvalid),
+    .i_s_tready (event_axis.tready),
+    .i_s_tdata  (event_axis.tdata),
+    .i_s_tlast  (event_axis.tlast),
+    .i_m_tvalid (beat_axis.tvalid),
+    .i_m_tready (beat_axis.tready),
+    .i_m_tdata  (beat_axis.tdata),
+    .i_arb_grant(arb_grant)
+  );
+
   // Monitor and model calls, with the values sampled at this edge
   always @(posedge clk) begin
     beat_t           beat;

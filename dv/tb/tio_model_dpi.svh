@@ -59,4 +59,7 @@ import "DPI-C" function int unsigned tio_model_errors();
 import "DPI-C" function int unsigned tio_model_checks();
 import "DPI-C" function int unsigned tio_model_beats_owed();
 
+// Records of a core that may be pending, staged one included
+import "DPI-C" function int unsigned tio_model_pending(input int unsigned core);
+
 `endif
