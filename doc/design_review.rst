@@ -3,9 +3,13 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had
 only the requirements and the plan, and read a second time later. Each finding
-below came with a failing case, and the design takes the fix in its last
-column. The tests are named as in the test list and run under ``make test``,
-except where a make target is given.
+below came with a failing case, and the design takes the fix in the fourth
+column. The last column names the checks that show the fix at work, each with
+the make target that runs it: tests of the test list and the assertions they
+run into (``make test``), proofs of the proof list (``make formal``), cover
+points of the cover point list (``make coverage``) and synthesis (``make
+synth``). A cover point shows only that the top-level tests reach the case,
+and the model and the test check the outcome.
 
 First review
 ------------
@@ -18,7 +22,7 @@ First review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Check (make target)
    * - R1
      - Core 0 is granted, then core 1 a cycle later, each seeing an empty
        output register. ``i_m_tready`` falls and core 1's beat has nowhere to
@@ -26,7 +30,8 @@ First review
      - High
      - A four-beat output buffer, and a grant only while its free places
        exceed the beats granted and not yet in it.
-     - ``output_buffer``, ``arbitration``
+     - ``output_buffer``, ``arbitration`` (``make test``),
+       ``c_out_buffer_full_stalled`` (``make coverage``)
    * - R2
      - A job writes seq 200 for slot S in the cycle that S's staged record is
        granted. A same-cycle bypass gives the beat seq 200 without batch 200's
@@ -35,7 +40,9 @@ First review
      - A job commits every core's state and the record store in one cycle,
        and the grant reads both as they stood before it, through a write
        buffer with no same-cycle bypass.
-     - ``grant_commit_same_slot``, ``qm_unit_1``
+     - ``grant_commit_same_slot``, ``qm_unit_1`` (``make test``),
+       ``queue_mgr`` proof (``make formal``), ``c_conflate_on_dequeue``
+       (``make coverage``)
    * - R3
      - The old instrument's closing event and the new instrument's first event
        meet on slot 41 in consecutive cycles. Forwarding hands the old row to
@@ -44,7 +51,7 @@ First review
      - The first event on a slot after an enter carries a fresh bit, which
        makes the shadow use empty rows, take no forwarding and write both
        sides.
-     - ``remap_back_to_back``
+     - ``remap_back_to_back`` (``make test``)
    * - R4
      - X moves from slot 41 to 42 while slot 41 stays live. A core gets seq 300
        from one slot and then seq 200 from the other, and a later map of slot
@@ -53,7 +60,8 @@ First review
      - A map of an instrument held elsewhere frees its old slot (leave
        marker), and the old occupant's forward entry is cleared only if it
        still names the slot.
-     - ``remap_move``, ``remap_cases``
+     - ``remap_move``, ``remap_cases`` (``make test``), ``c_remap_move``,
+       ``c_remap_replace`` (``make coverage``)
    * - R5
      - At full rate with one-event batches on new slots, the descriptor queue
        fills while three accepted events are still in the map and shadow
@@ -61,7 +69,8 @@ First review
      - Medium
      - ``o_s_tready`` falls while the free entries do not exceed the events in
        flight plus one for a split.
-     - ``overload``
+     - ``overload`` with the ``tio_coalescer`` assertions
+       ``a_ring_overflow`` and ``a_desc_overflow`` (``make test``)
    * - R6
      - A core with no credit and a full ring drops in every period while a
        subscribe waits for the same state memory port, and a core that
@@ -69,21 +78,21 @@ First review
      - High
      - Subscriptions live in their own memory with a fixed cycle for register
        accesses, so the state memories carry no register traffic.
-     - ``sub_under_drops``
+     - ``sub_under_drops`` (``make test``)
    * - R7
      - Two-event batches on new slots keep the drain busy at the legal bound.
        Each remap marker that takes a job period leaves a job behind for good,
        and about 128 remaps fill the ring.
      - High
      - Markers take no job period and empty batches release nothing.
-     - ``throughput``
+     - ``throughput`` (``make test``)
    * - R8
      - A job with mask 0x4 meets a staged record of mask 0x1 and is folded into
        both the staged record and the state row, so the next record repeats
        level 2.
      - Medium
      - A job on the staged slot folds into the staged record only.
-     - ``conflation``
+     - ``conflation`` (``make test``)
    * - R9
      - A batch lists 64 slots early and closes late, then two batches of 64
        slots follow. About 130 entries are live, and ``o_s_tready`` would fall
@@ -91,27 +100,30 @@ First review
      - High
      - 160 entries in the operand ring and the batch queue, with the headroom
        of R5.
-     - ``throughput``
+     - ``throughput`` (``make test``)
    * - R10
      - Fourteen 24x14 multipliers with the pre-sum table and stage registers do
        not fit the kernel's share of the cell budget.
      - High
      - Radix-4 Booth multipliers with the reduction on full-adder cells.
-     - ``make synth``, see the known issues
+     - Cell count of the synthesis summary (``make synth``), which is still
+       above its target (Tioga-OBT, section Known issues), ``kernel_mult``
+       proof (``make formal``), ``kernel_unit`` (``make test``)
    * - R11
      - With staging only in the other half of the two-cycle schedule, a
        one-event batch reaches its beat in 17 or 18 cycles.
      - Medium
      - A hitting job loads the staged record directly when the core's ring is
        empty and nothing is staged.
-     - ``latency`` (both phases)
+     - ``latency``, both phases (``make test``), ``c_direct_load``,
+       ``c_latency_even``, ``c_latency_odd`` (``make coverage``)
    * - R12
      - An enter marker that queued a record itself would give a moved
        instrument the closing batch's seq a second time.
      - High
      - Markers only set state. The new instrument's first job queues the
        resync record with its own, later seq.
-     - ``remap_closing_touch``
+     - ``remap_closing_touch`` (``make test``)
 
 Second review
 -------------
@@ -124,14 +136,14 @@ Second review
      - Failing case
      - Severity
      - Fix
-     - Covered by
+     - Check (make target)
    * - S1
      - Drop writes take the free half of every state period while a core
        rotates over 64 dropped slots, so a subscribe waits as long as the
        traffic lasts, and credit returns on the same bus stop.
      - High
      - As R6, subscriptions in a memory of their own.
-     - ``sub_under_drops``
+     - ``sub_under_drops`` (``make test``)
    * - S2
      - B's first job meets the enter marker of its slot in one period. The
        job's drop write outranks the marker, and the marker later clears the
@@ -139,7 +151,8 @@ Second review
      - High
      - Markers are held in registers from their place in job order, and every
        access to their slot sees the state after the marker until it lands.
-     - ``remap_full_queue``, ``qm_unit_long``
+     - ``remap_full_queue``, ``qm_unit_long`` (``make test``),
+       ``c_marker_and_job_same_slot`` (``make coverage``)
    * - S3
      - A map call made while no batch is open waits for a tlast. Maps cannot be
        loaded before traffic, and the first batch of a new instrument is
@@ -147,18 +160,18 @@ Second review
      - High
      - A call made while no batch is open applies at once, and ``MAP_BUSY``
        tells software when it has.
-     - ``map_idle``
+     - ``map_idle`` (``make test``)
    * - S4
      - A ring entry left behind by a remap is later dropped as the oldest and
        marks the slot as resync and not pending, so the new instrument's live
        record behind it is lost.
      - High
      - Removing a dead entry changes no live record and counts as no drop.
-     - ``remap_full_queue``, ``qm_unit_long``
+     - ``remap_full_queue``, ``qm_unit_long`` (``make test``)
    * - S5
      - Core 3 is unsubscribed, a batch changes bid level 5, core 3 subscribes
        again, and its next record shows only level 0.
      - High
      - Every job folds into every core's state, and the subscription only
        decides whether a record is queued.
-     - ``resubscribe``
+     - ``resubscribe`` (``make test``)
