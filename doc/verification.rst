@@ -599,6 +599,165 @@ The eight-core tests above cover arbitration, aging, credit overflow and
 drops with several cores. Configuration writes other than kernel sets and
 subscriptions are not made during traffic by any test yet.
 
+Cover points
+------------
+
+The corner cases of the test plan are also written as cover points, so that a
+change to a test or to the design that keeps a test from reaching its case
+shows up. An event inside a unit is a ``cover property`` among the assertions
+at the end of that unit's module. An event seen at the ports or in the
+reference model is a ``cover property`` of the testbench module
+``tio_tb_cover``, which ``tb`` instantiates next to the block. The file
+``dv/coverage/cover_points.txt`` lists the names that the top-level tests must
+hit.
+
+``make coverage`` builds ``tb`` in Verilator with ``--coverage-user``, runs
+every top-level test of the test list, merges the runs that pass and prints
+each cover point with the number of cycles in which it held. It fails when a
+listed name has a count of zero, and also when the name does not occur in the
+build at all, for example after a cover property was renamed.
+
+Verilator 5.052 limits how the points can be written. A covergroup's
+``get_coverage()`` returns 0 and ``binsof`` is ignored, so a covergroup may
+use plain bins and crosses only. A cover property inside a generate loop is
+reported once for all iterations under a mangled name, so we OR the
+iterations into one signal and cover that outside the loop, as
+``tio_egress`` does for aging.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 15 40 18
+
+   * - Cover point
+     - Module
+     - Event
+     - Reached by
+   * - ``c_insert0_update15_batch``
+     - ``tio_tb_cover``
+     - An insert at level 0 and an update at level 15 on the same instrument
+       and side, in either order, accepted in one batch.
+     - ``insert0_update15``
+   * - ``c_back_to_back_row``
+     - ``tio_shadow``
+     - A mapped beat takes its own side's row from the beat one cycle ahead,
+       which writes that row in this beat's read cycle.
+     - ``back_to_back``
+   * - ``c_conflate_on_dequeue``
+     - ``tio_queue_mgr``
+     - A job conflates into a record in the cycle in which the record leaves
+       the queue.
+     - Not written yet
+   * - ``c_drop_with_enqueue``
+     - ``tio_queue_mgr``
+     - A new record enqueues in the cycle that drops the oldest one.
+     - Not written yet
+   * - ``c_reset_mid_batch_rings_full``
+     - ``tio_tb_cover``
+     - ``i_rst_n`` falls while a batch is open and every core holds 32 queued
+       records and a staged one (see below).
+     - None
+   * - ``c_op_update``, ``c_op_insert``, ``c_op_delete``, ``c_op_resync``
+     - ``tio_shadow``
+     - A mapped beat with each opcode.
+     - ``opcodes``
+   * - ``c_insert_level15``, ``c_delete_level15``
+     - ``tio_shadow``
+     - A mapped insert or delete at level 15.
+     - ``opcodes``
+   * - ``c_split_65th_slot``
+     - ``tio_coalescer``
+     - A mapped beat touches a 65th slot and splits its batch.
+     - ``multi_slot``, ``reset_full``
+   * - ``c_remap_new``
+     - ``tio_remap``
+     - map(B, s) with s free and B unmapped, seen when the call's own word is
+       written. The five remap points are all taken in that cycle.
+     - Every test that maps
+   * - ``c_remap_replace``
+     - ``tio_remap``
+     - map(B, s) with s held by another instrument.
+     - ``remap_cases``, ``remap_back_to_back``
+   * - ``c_remap_move``
+     - ``tio_remap``
+     - map(B, s) with B in another slot.
+     - ``remap_move``, ``remap_cases``
+   * - ``c_remap_kset_only``
+     - ``tio_remap``
+     - map(B, s) with B already in s.
+     - ``remap_cases``
+   * - ``c_remap_unmap``
+     - ``tio_remap``
+     - unmap(B) with B mapped.
+     - ``remap_cases``, ``unmapped``
+   * - ``c_remap_retry_new``, ``c_remap_retry_old``
+     - ``tio_remap``
+     - A fresh write-back holds the forward map's write port while the engine
+       is in ``WRITE_NEW`` or in ``WRITE_OLD`` with a word to write, so the
+       engine retries in the next cycle.
+     - None
+   * - ``c_marker_and_job_same_slot``
+     - ``tio_queue_mgr``
+     - A marker and a job on one slot in the same period, where the marker's
+       state overrides the job's.
+     - Not written yet
+   * - ``c_age_promote_0to1``, ``c_age_promote_1to2``,
+       ``c_age_promote_2to3``
+     - ``tio_egress``
+     - A core that requested without a grant moves up one effective priority
+       level with ``PRIO`` unchanged.
+     - ``arbitration``
+   * - ``c_credit_saturate``
+     - ``tio_egress``
+     - A credit sum above 65,535 saturates.
+     - ``arbitration``, ``reset_full``
+   * - ``c_out_buffer_full_stalled``
+     - ``tio_egress``
+     - Four beats in the output buffer with ``i_m_tready`` low.
+     - ``output_buffer``
+   * - ``c_direct_load``
+     - ``tio_queue_mgr``
+     - A hitting job loads the staged record directly.
+     - Not written yet
+   * - ``c_latency_even``, ``c_latency_odd``
+     - ``tio_tb_cover``
+     - A one-event batch whose beat (same ``INSTR`` and ``SEQ``) leaves within
+       16 cycles of the closing handshake, with the handshake in an even or
+       an odd cycle counted from the first cycle out of reset.
+     - ``latency``
+   * - ``c_counter_read_at_flush``
+     - ``tio_counters``
+     - A counter read in the cycle in which pending counter events are added
+       to it.
+     - Not written yet
+   * - ``c_marker_credit_stall``
+     - ``tio_coalescer_drain``
+     - The drain holds a marker back for lack of marker credit.
+     - Not written yet
+
+Staging in the other phase of the two-cycle schedule alone takes 17 or 18
+cycles, so a beat within 16 cycles of a one-event batch went through the
+direct load, which is why the two latency points stand for that path in both
+phases.
+
+For ``c_reset_mid_batch_rings_full`` the testbench asks the model for each
+core's count of records that may be pending, staged one included
+(``tio_model_pending()``), in every cycle out of reset. A core counts as full
+when that count is at least 33 and the core has had no grant since the count
+was last zero. The count keeps records that a possible drop may have removed,
+so without the grant rule a queue drained after an overflow could still count
+as full. The point is taken in the first reset cycle, from the values of the
+cycle before.
+
+The points marked as not written yet belong to the queue manager, the
+counters and the drain, which are being rewritten, and each comes with its
+unit. Until then ``make coverage`` reports them as not found and fails. Two
+more points are written but not reached. ``reset_full`` fills every queue,
+but it gives cores 6 and 7 credit before its reset, so only cores 0 to 5 are
+still full then. A reset in an open batch made before those credit writes
+would reach it. The remap retries need a map call whose
+forward writes meet the write-back of an instrument's first event after its
+own map call, which no test times yet.
+
 Mutants
 -------
 
