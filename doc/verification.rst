@@ -149,7 +149,8 @@ would have taken.
        subscribed and had a hit (or the resync flag). ``CONFLATED`` is 0 when
        that job is the one the beat carries and 1 when it is an earlier one.
    * - ``D``
-     - d_J of the job, with ``J`` as the core's ``CFG`` held at the grant.
+     - d_J of the job, with ``J`` as the core's ``CFG`` held in the grant
+       cycle. A ``CFG`` write that completes in the grant cycle is not seen.
    * - ``SEQ``
      - Strictly increasing per core and instrument.
    * - Bits 127:126, ``o_m_tlast``
@@ -186,8 +187,6 @@ batch closed until a grant of a beat carrying it or a later job, and at most
      - Any version of the set's weights held from the cycle before the
        batch's first event until the end of the flight, the same version for
        both sides. A mix of old and new weights is an error.
-   * - ``J`` written close to a grant
-     - ``J`` held in the cycle before, of or after the grant.
    * - Queue drop
      - A beat with ``RESYNC`` set and an all-ones mask but no enter marker
        before it, if the core could have held 32 other pending records when
@@ -212,8 +211,6 @@ batch closed until a grant of a beat carrying it or a later job, and at most
    * - ``o_arb_credit``
      - Exactly count not zero, except that a write that lifts a count from
        zero may show one cycle late.
-   * - ``PRIO`` written close to a grant
-     - A pick made with the old ``PRIO`` during two cycles after the write.
 
 ``DROPS`` and ``CONFLATIONS`` are checked against bounds. The lower bound
 counts the drops and conflations that the delivered beats prove. The upper
@@ -235,7 +232,8 @@ The arbiter model is exact. Every cycle out of reset it forms the requests
 from ``o_arb_staged`` and ``o_arb_credit``, computes each core's effective
 priority from ``PRIO`` and its wait count, and checks that ``o_arb_grant``
 names the core that the rule of the specification picks, or is zero when
-``o_arb_room`` is clear or nobody requests. It then advances the wait counts
+``o_arb_room`` is clear or nobody requests. A ``PRIO`` write takes part in the
+picks from the cycle after the one in which it completes. It then advances the wait counts
 and the pointer of the granted priority with the grant that was seen, so that
 one fault is reported once. Credit counts follow ``CREDIT`` writes and grants,
 a write and a grant in the same cycle both apply, and a sum above 65,535

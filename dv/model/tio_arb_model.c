@@ -7,7 +7,6 @@
 
 #define AGE_STEP 64
 #define CREDIT_HISTORY 4
-#define PRIO_SETTLE 2
 
 typedef struct {
   unsigned prio[TIO_NUM_CORES];
@@ -191,24 +190,14 @@ int tio_arb_cycle(uint64_t cycle, unsigned staged, unsigned credit,
     }
   }
   if (room && request != 0) {
-    unsigned old_prio[TIO_NUM_CORES];
-    unsigned old_level = 0;
-    int expected = pick(request, arb.prio, &level);
-    int recent = 0;
+    unsigned prio[TIO_NUM_CORES];
+    int expected;
 
+    // A PRIO write applies from the cycle after the one in which it completes.
     for (unsigned core = 0; core < TIO_NUM_CORES; core++) {
-      recent |= arb.prio_cycle[core] + PRIO_SETTLE >= cycle;
-      old_prio[core] = arb.prio_cycle[core] + PRIO_SETTLE >= cycle ? arb.old_prio[core] : arb.prio[core];
+      prio[core] = arb.prio_cycle[core] == cycle ? arb.old_prio[core] : arb.prio[core];
     }
-
-    // A PRIO write of the last two cycles may not have reached the arbiter yet.
-    if (granted != expected && recent) {
-      int previous = pick(request, old_prio, &old_level);
-      if (granted == previous) {
-        expected = previous;
-        level = old_level;
-      }
-    }
+    expected = pick(request, prio, &level);
     tio_model_count_check();
     if (granted != expected) {
       tio_model_fail(cycle, "grant 0x%02x, expected core %d (staged 0x%02x credit 0x%02x, wait %llu/%llu/%llu/%llu/%llu/%llu/%llu/%llu, pointers %u/%u/%u/%u)",
@@ -219,7 +208,7 @@ int tio_arb_cycle(uint64_t cycle, unsigned staged, unsigned credit,
                      (unsigned long long)arb.wait[6], (unsigned long long)arb.wait[7],
                      arb.pointer[0], arb.pointer[1], arb.pointer[2], arb.pointer[3]);
       if (granted >= 0) {
-        level = effective_prio(arb.prio, (unsigned)granted);
+        level = effective_prio(prio, (unsigned)granted);
       }
     }
   } else if (grant != 0) {

@@ -26,7 +26,6 @@
 #define MAP_SETTLE 64
 #define COUNTER_LAG 32
 #define JOB_FLIGHT 1024
-#define J_SETTLE 1
 
 #define HIST_DEPTH 8
 #define MAX_VALUES (HIST_DEPTH + 1)
@@ -1344,7 +1343,9 @@ static int d_possible(const item_t *job, unsigned core, int32_t d, uint64_t gran
   unsigned weight_count;
   size_t used = 0;
 
-  history_window(&m.cfg[core], before(grant_cycle), grant_cycle + J_SETTLE, cfgs, &cfg_count);
+  // J as it stood in the grant cycle, so a write completing in that cycle is
+  // not seen yet
+  history_window(&m.cfg[core], before(grant_cycle), before(grant_cycle), cfgs, &cfg_count);
   history_window(&m.weights[job->kset], before(job->open_cycle), job_end(job, grant_cycle),
                  weights, &weight_count);
   text[0] = 0;

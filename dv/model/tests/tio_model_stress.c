@@ -399,6 +399,8 @@ static uint32_t emulate_read(uint32_t addr)
 
 static uint32_t staged_weights[3];
 static uint32_t pending_credit[CORES];
+static int pending_cfg[CORES];
+static uint32_t pending_cfg_value[CORES];
 
 static int emulate_write(uint32_t addr, uint32_t data)
 {
@@ -433,8 +435,8 @@ static int emulate_write(uint32_t addr, uint32_t data)
         b.interest[core] = data;
         return 0;
       case 0x04:
-        b.j[core] = data & 7;
-        b.prio[core] = (data >> 4) & 3;
+        pending_cfg[core] = 1;
+        pending_cfg_value[core] = data;
         return 0;
       case 0x08:
         b.threshold[core] = data;
@@ -652,8 +654,13 @@ static void clock_edge(int quiet, unsigned ready_percent)
     b.staged[core] = -1;
   }
 
-  // Credit writes after the grant
+  // Credit and CFG writes after the grant
   for (unsigned core = 0; core < CORES; core++) {
+    if (pending_cfg[core]) {
+      b.j[core] = pending_cfg_value[core] & 7;
+      b.prio[core] = (pending_cfg_value[core] >> 4) & 3;
+      pending_cfg[core] = 0;
+    }
     if (pending_credit[core]) {
       uint32_t sum = b.credit[core] + pending_credit[core];
       if (sum > 65535) {
