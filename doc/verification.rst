@@ -594,8 +594,31 @@ model:
      - Tracker only.
 
 The eight-core tests above cover arbitration, aging, credit overflow and
-drops with several cores. Configuration writes other than kernel sets and
-subscriptions are not made during traffic by any test yet.
+drops with several cores.
+
+Register and remap traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests use the feeder and tracker of the system tests and meet register
+accesses or map calls with traffic in ways the tests above do not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks besides the model and the tracker
+   * - ``regs_traffic``
+     - 12,000 events at full rate on 40 instruments and eight cores. About
+       every ten cycles one of cores 0 to 6 gets a new random ``INTEREST``,
+       ``CFG`` (``J`` and ``PRIO``) or ``THRESHOLD``, with thresholds near
+       the size of d_J. Core 7 has no credit and holds a staged record while
+       its ``J`` is changed once or twice, and then gets one credit, in 16
+       rounds.
+     - ``D`` of each core 7 beat is d_J of its job with the last ``J``
+       written. ``D`` of every beat whose core kept its ``J`` for 64 cycles
+       before the beat, at least 500 of them.
 
 Mutants
 -------

@@ -1257,6 +1257,7 @@ package tio_tb_test_pkg;
   `include "tio_tb_tests_cores.svh"
   `include "tio_tb_tests_system.svh"
   `include "tio_tb_tests_regs.svh"
+  `include "tio_tb_tests_traffic.svh"
 
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
@@ -1403,6 +1404,10 @@ package tio_tb_test_pkg;
       "random_system": begin
         test_random_system random_system = new();
         return random_system;
+      end
+      "regs_traffic": begin
+        test_regs_traffic regs_traffic = new();
+        return regs_traffic;
       end
       default: return null;
     endcase
