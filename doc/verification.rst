@@ -12,8 +12,8 @@ specification alone and never looks inside the block. The clock runs at
 Every input is driven with a nonblocking assignment just after a rising edge,
 and a single monitor samples all ports at the rising edge. Each cycle the
 monitor reports to the model, in this order, the reset, a handshake on the
-event stream, a completed APB transfer, a handshake on the delivery stream and
-the four ``o_arb_`` outputs. The model checks every beat, read value,
+event stream, the setup phase of an APB transfer, a completed APB transfer, a
+handshake on the delivery stream and the four ``o_arb_`` outputs. The model checks every beat, read value,
 ``PSLVERR`` and arbitration decision as they happen and prints an ``ERROR``
 line on a mismatch.
 
@@ -203,8 +203,6 @@ batch closed until a grant of a beat carrying it or a later job, and at most
      - Set from 3 to 511 cycles after the last reset cycle and clear from 518
        cycles on. A ``SUB`` or ``RMAP`` access without ``PSLVERR`` must
        not complete in the first range.
-   * - ``UNMAPPED``, ``SPLITS``
-     - Any value that the count had in the last 32 cycles.
    * - ``CREDIT`` read
      - The count at the end of the read's cycle or of one of the three
        cycles before.
@@ -212,10 +210,16 @@ batch closed until a grant of a beat carrying it or a later job, and at most
      - Exactly count not zero, except that a write that lifts a count from
        zero may show one cycle late.
 
-``DROPS`` and ``CONFLATIONS`` are checked against bounds. The lower bound
-counts the drops and conflations that the delivered beats prove. The upper
-bound counts the records that could have been dropped and the jobs that met a
-possibly pending record. A configuration or kernel write while jobs may be in
+A counter read returns the events counted before the read's setup cycle
+(interface specification, section Counter reads), so the model keeps the
+cycle of every recent step of a count. ``UNMAPPED`` and ``SPLITS`` are exact,
+with an unmapped event accepted in cycle t counted in t + 2 and a split in
+t + 3. ``DROPS`` and ``CONFLATIONS`` are checked against bounds. The lower
+bound counts the drops and conflations that the delivered beats prove and
+whose grant came before the setup cycle. The upper bound counts the records
+that could have been dropped and the jobs that met a possibly pending record,
+among the jobs whose batch closed at least two cycles before the setup
+cycle. A configuration or kernel write while jobs may be in
 flight makes the upper bound unknown for the affected cores until the next
 reset, and only the lower bound is checked from then on.
 
@@ -258,8 +262,8 @@ Limits
   can pass while the model's bound is at 32 or above.
 * ``o_arb_staged`` is checked only through the grants and beats that follow
   from it.
-* The timing of ``MAP_BUSY``, ``STATUS.INIT`` and the event counters is
-  checked within the windows above, and the latency and rate targets are left
+* The timing of ``MAP_BUSY`` and ``STATUS.INIT`` is checked within the
+  windows above, and the latency and rate targets are left
   to the testbench.
 * Register histories keep the last eight values. A job in flight across more
   writes than that sees the register as unknown.
@@ -272,9 +276,9 @@ Self-test
 cases and, for most of them, a wrong variant that the model must report. The
 cases cover each opcode's row change and mask, a five-tap kernel worked by
 hand at ``J`` = 1 and 4, saturation at both ends, conflation, interest and
-threshold hits, the boundary rule and markers, drops, a split batch, kernel
-writes in flight, arbitration with aging, credit overflow and an undelivered
-record. It builds and runs from the repository root::
+threshold hits, the boundary rule and markers, drops, the cycle up to which
+``UNMAPPED`` counts, a split batch, kernel writes in flight, arbitration with
+aging, credit overflow and an undelivered record. It builds and runs from the repository root::
 
    mkdir -p build
    gcc -O2 -Wall -Wextra -o build/tio_model_test dv/model/tio_model.c \

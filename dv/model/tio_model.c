@@ -24,7 +24,7 @@
 #define SWEEP_EARLY 2
 #define SWEEP_LATE 5
 #define MAP_SETTLE 64
-#define COUNTER_LAG 32
+#define TALLY_DEPTH 256
 #define JOB_FLIGHT 1024
 
 #define HIST_DEPTH 8
@@ -120,13 +120,16 @@ typedef struct {
   unsigned core;
 } grant_t;
 
+// A count with the cycles of its recent steps, added no earlier than the
+// cycle they carry
 typedef struct {
   uint32_t value;
   unsigned count;
   unsigned newest;
-  uint64_t cycle[COUNTER_LAG * 2];
-  uint32_t before[COUNTER_LAG * 2];
-} counter_t;
+  uint64_t cycle[TALLY_DEPTH];
+  uint64_t added[TALLY_DEPTH];
+  uint32_t amount[TALLY_DEPTH];
+} tally_t;
 
 typedef struct {
   int ok;
@@ -147,6 +150,7 @@ static unsigned check_count;
 
 static struct {
   uint64_t reset_cycle;
+  uint64_t setup_cycle;
   int sweep_seen_done;
 
   // Registers
@@ -160,8 +164,8 @@ static struct {
   history_t cfg[TIO_NUM_CORES];
   history_t threshold[TIO_NUM_CORES];
   history_t sub[NUM_SLOTS];
-  counter_t unmapped;
-  counter_t splits;
+  tally_t unmapped;
+  tally_t splits;
 
   // Map calls
   int call_pending;
@@ -202,10 +206,10 @@ static struct {
   size_t applied_upto;
 
   // Counter bounds
-  uint32_t drops_low[TIO_NUM_CORES];
-  uint32_t drops_high[TIO_NUM_CORES];
-  uint32_t conflations_low[TIO_NUM_CORES];
-  uint32_t conflations_high[TIO_NUM_CORES];
+  tally_t drops_low[TIO_NUM_CORES];
+  tally_t drops_high[TIO_NUM_CORES];
+  tally_t conflations_low[TIO_NUM_CORES];
+  tally_t conflations_high[TIO_NUM_CORES];
   uint8_t bounds_loose[TIO_NUM_CORES];
 
   // Delivery
@@ -313,39 +317,40 @@ static int history_window(const history_t *history, uint64_t first, uint64_t las
   return history->count < HIST_DEPTH;
 }
 
-// Counters read with a lag
-static void counter_init(counter_t *counter)
+// Counters
+static void tally_add(tally_t *tally, uint64_t cycle, uint64_t now, uint32_t amount)
 {
-  memset(counter, 0, sizeof(*counter));
-}
-
-static void counter_step(counter_t *counter, uint64_t cycle)
-{
-  unsigned depth = COUNTER_LAG * 2;
-
-  counter->newest = (counter->newest + 1) % depth;
-  if (counter->count < depth) {
-    counter->count++;
+  if (amount == 0) {
+    return;
   }
-  counter->cycle[counter->newest] = cycle;
-  counter->before[counter->newest] = counter->value;
-  counter->value++;
+  tally->newest = (tally->newest + 1) % TALLY_DEPTH;
+  if (tally->count < TALLY_DEPTH) {
+    tally->count++;
+  }
+  tally->cycle[tally->newest] = cycle;
+  tally->added[tally->newest] = now;
+  tally->amount[tally->newest] = amount;
+  tally->value += amount;
 }
 
-static uint32_t counter_floor(const counter_t *counter, uint64_t cycle)
+// The count of steps carrying a cycle before limit. Steps that left the ring
+// were added before its oldest entry, so they count as long as that entry
+// was added before limit; otherwise known is cleared.
+static uint32_t tally_before(const tally_t *tally, uint64_t limit, int *known)
 {
-  unsigned depth = COUNTER_LAG * 2;
-  unsigned entry = counter->newest;
-  uint32_t floor = counter->value;
+  unsigned oldest = (tally->newest + TALLY_DEPTH + 1 - tally->count) % TALLY_DEPTH;
+  uint32_t value = tally->value;
 
-  for (unsigned step = 0; step < counter->count; step++) {
-    if (counter->cycle[entry] + COUNTER_LAG < cycle) {
-      break;
+  for (unsigned step = 0; step < tally->count; step++) {
+    unsigned entry = (oldest + step) % TALLY_DEPTH;
+    if (tally->cycle[entry] >= limit) {
+      value -= tally->amount[entry];
     }
-    floor = counter->before[entry];
-    entry = (entry + depth - 1) % depth;
   }
-  return floor;
+  if (tally->count == TALLY_DEPTH && tally->added[oldest] >= limit) {
+    *known = 0;
+  }
+  return value;
 }
 
 // Kernel
@@ -523,7 +528,7 @@ static void flag_possible_drop(unsigned core)
 static void mark_possible_drop(unsigned core, uint32_t global)
 {
   list_push(&m.drop_marks[core], global);
-  m.drops_high[core]++;
+  tally_add(&m.drops_high[core], m.items[global].close_cycle, m.last_cycle, 1);
   flag_possible_drop(core);
 }
 
@@ -542,7 +547,7 @@ static void summary_job(unsigned core, record_t *record, const item_t *job, uint
 
   if (record->maybe_pending) {
     if (live) {
-      m.conflations_high[core]++;
+      tally_add(&m.conflations_high[core], job->close_cycle, m.last_cycle, 1);
     }
 
     // A record that may have been dropped may also be queued again here,
@@ -591,7 +596,7 @@ static void mark_late_drop(unsigned core, uint32_t global)
   list_push(marks, global);
   memmove(&marks->index[at + 1], &marks->index[at], (marks->count - 1 - at) * sizeof(marks->index[0]));
   marks->index[at] = global;
-  m.drops_high[core]++;
+  tally_add(&m.drops_high[core], m.items[global].close_cycle, m.last_cycle, 1);
   flag_possible_drop(core);
 }
 
@@ -859,8 +864,6 @@ static void model_init(uint64_t cycle)
       m.records[core][slot].first_must = -1;
     }
   }
-  counter_init(&m.unmapped);
-  counter_init(&m.splits);
   m.frontier = -1;
   tio_arb_reset(cycle);
   initialized = 1;
@@ -906,13 +909,13 @@ void tio_model_event(uint64_t cycle, uint32_t w3, uint32_t w2, uint32_t w1, uint
 
   entry = &m.forward[instr];
   if (!entry->valid) {
-    counter_step(&m.unmapped, cycle);
+    tally_add(&m.unmapped, cycle, cycle, 1);
   } else {
     unsigned slot = entry->slot;
     if (!m.touched_flag[slot]) {
       if (m.touched_count == BATCH_SLOTS) {
         close_batch(m.last_event_seq, cycle);
-        counter_step(&m.splits, cycle);
+        tally_add(&m.splits, cycle, cycle, 1);
         m.batch_open_cycle = cycle;
       }
       m.touched_flag[slot] = 1;
@@ -1119,6 +1122,52 @@ static void check_rmap(uint64_t cycle, uint32_t address, unsigned slot, uint32_t
   }
 }
 
+// A counter read returns the events counted before its setup cycle S. An
+// unmapped event accepted in cycle t counts in t + 2 and a split in t + 3. A
+// drop or conflation that a beat proves counts no later than its grant, and
+// one caused by a job counts after the job's closing handshake.
+static void check_counter(uint64_t cycle, enum reg_kind kind, unsigned index, uint32_t address,
+                          uint32_t rdata)
+{
+  uint64_t start = m.setup_cycle > m.reset_cycle ? m.setup_cycle : m.reset_cycle + 1;
+  int known = 1;
+  uint32_t low;
+  uint32_t high;
+  const char *name;
+
+  switch (kind) {
+    case REG_UNMAPPED:
+      name = "UNMAPPED";
+      low = tally_before(&m.unmapped, start - 2, &known);
+      high = low;
+      break;
+    case REG_SPLITS:
+      name = "SPLITS";
+      low = tally_before(&m.splits, start - 3, &known);
+      high = low;
+      break;
+    case REG_DROPS:
+      name = "DROPS";
+      low = tally_before(&m.drops_low[index], start, &known);
+      high = m.bounds_loose[index] ? UINT32_MAX
+                                   : tally_before(&m.drops_high[index], start - 1, &known);
+      break;
+    default:
+      name = "CONFLATIONS";
+      low = tally_before(&m.conflations_low[index], start, &known);
+      high = m.bounds_loose[index] ? UINT32_MAX
+                                   : tally_before(&m.conflations_high[index], start - 1, &known);
+      break;
+  }
+  if (!known) {
+    tio_model_count_check();
+    tio_model_fail(cycle, "%s (0x%04x) read started in cycle %llu, too long ago to know the count",
+                   name, address, (unsigned long long)start);
+    return;
+  }
+  expect_range(cycle, address, name, rdata, low, high);
+}
+
 static void apb_read(uint64_t cycle, enum reg_kind kind, unsigned index, uint32_t address,
                      uint32_t rdata)
 {
@@ -1133,12 +1182,10 @@ static void apb_read(uint64_t cycle, enum reg_kind kind, unsigned index, uint32_
       expect_read(cycle, address, rdata, tio_arb_error_bits());
       break;
     case REG_UNMAPPED:
-      expect_range(cycle, address, "UNMAPPED", rdata, counter_floor(&m.unmapped, cycle),
-                   m.unmapped.value);
-      break;
     case REG_SPLITS:
-      expect_range(cycle, address, "SPLITS", rdata, counter_floor(&m.splits, cycle),
-                   m.splits.value);
+    case REG_DROPS:
+    case REG_CONFLATIONS:
+      check_counter(cycle, kind, index, address, rdata);
       break;
     case REG_MAP_CMD:
       expect_read(cycle, address, rdata, m.map_cmd);
@@ -1171,14 +1218,6 @@ static void apb_read(uint64_t cycle, enum reg_kind kind, unsigned index, uint32_
       break;
     case REG_CREDIT:
       tio_arb_credit_read(cycle, index, rdata);
-      break;
-    case REG_DROPS:
-      expect_range(cycle, address, "DROPS", rdata, m.drops_low[index],
-                   m.bounds_loose[index] ? UINT32_MAX : m.drops_high[index]);
-      break;
-    case REG_CONFLATIONS:
-      expect_range(cycle, address, "CONFLATIONS", rdata, m.conflations_low[index],
-                   m.bounds_loose[index] ? UINT32_MAX : m.conflations_high[index]);
       break;
     case REG_SUB:
       expect_read(cycle, address, rdata, (uint32_t)history_now(&m.sub[index]));
@@ -1250,6 +1289,12 @@ static void apb_write(uint64_t cycle, enum reg_kind kind, unsigned index, uint32
     default:
       break;
   }
+}
+
+void tio_model_apb_setup(uint64_t cycle)
+{
+  ensure_init();
+  m.setup_cycle = cycle;
 }
 
 void tio_model_apb(uint64_t cycle, uint32_t write, uint32_t addr, uint32_t wdata, uint32_t rdata,
@@ -1499,8 +1544,8 @@ static void deliver(const beat_t *beat, unsigned slot, size_t cut, const verdict
     }
     m.applied_upto++;
   }
-  m.conflations_low[core] += verdict->conflations;
-  m.drops_low[core] += (uint32_t)verdict->drop;
+  tally_add(&m.conflations_low[core], beat->grant_cycle, m.last_cycle, verdict->conflations);
+  tally_add(&m.drops_low[core], beat->grant_cycle, m.last_cycle, (uint32_t)verdict->drop);
   record->start = (uint32_t)(cut + 1);
   refresh_record(core, slot, beat->grant_cycle);
 

@@ -34,6 +34,7 @@ void tio_arb_final(uint64_t cycle);
 void tio_model_reset(uint64_t cycle);
 void tio_model_event(uint64_t cycle, uint32_t w3, uint32_t w2, uint32_t w1, uint32_t w0,
                      uint32_t last);
+void tio_model_apb_setup(uint64_t cycle);
 void tio_model_apb(uint64_t cycle, uint32_t write, uint32_t addr, uint32_t wdata, uint32_t rdata,
                    uint32_t slverr);
 void tio_model_beat(uint64_t cycle, uint32_t dest, uint32_t w3, uint32_t w2, uint32_t w1,

@@ -82,6 +82,10 @@ module tb;
       end
     end
 
+    if (apb.psel === 1'b1 && apb.penable === 1'b0) begin
+      tio_model_apb_setup(cycle);
+    end
+
     if (apb.psel === 1'b1 && apb.penable === 1'b1 && apb.pready === 1'b1) begin
       apb_kind = 32'(apb.pwrite);
       if (apb.pwrite && apb.pstrb != 4'hF) begin

@@ -16,6 +16,9 @@ import "DPI-C" function void tio_model_event(
   input int unsigned last
 );
 
+// Setup phase of an APB transfer (psel high, penable low)
+import "DPI-C" function void tio_model_apb_setup(input longint unsigned cycle);
+
 // Completed APB transfer (psel, penable and pready all high). Bit 0 of write
 // is PWRITE. Set bit 4 as well when a write has PSTRB other than 4'hF, so
 // that the model expects PSLVERR for it.

@@ -467,6 +467,7 @@ static void bus_cycle(void)
   }
   if (!access_phase) {
     access_phase = 1;
+    tio_model_apb_setup(now);
     return;
   }
   access_phase = 0;

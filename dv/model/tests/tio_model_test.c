@@ -87,6 +87,7 @@ static void start(void)
 // Register bus, one transfer every two cycles
 static void write_reg(uint32_t address, uint32_t data, uint32_t slverr)
 {
+  tio_model_apb_setup(now);
   tick();
   tio_model_apb(now, 1, address, data, 0, slverr);
   if (!slverr && address >= 0x0200 && address < 0x0300 && (address & 0x1Fu) == CREDIT) {
@@ -97,6 +98,7 @@ static void write_reg(uint32_t address, uint32_t data, uint32_t slverr)
 
 static void read_reg(uint32_t address, uint32_t data, uint32_t slverr)
 {
+  tio_model_apb_setup(now);
   tick();
   tio_model_apb(now, 0, address, 0, data, slverr);
   tick();
@@ -492,6 +494,7 @@ static void remap(void)
   read_reg(UNMAPPED, 1, 0);
   unmap_instr(8);
   event(8, UPDATE, BID, 0, 1, 1);
+  idle(2);
   read_reg(UNMAPPED, 2, 0);
   read_reg(RMAP(5), 0x00000008u, 0);
   expect("boundary rule, markers, resync and RMAP", 0);
@@ -556,6 +559,32 @@ static void drops(void)
   expect("DROPS above the number of possible drops", 1);
 }
 
+// An unmapped event accepted in cycle t counts in t + 2, so a read set up in
+// t + 2 leaves it out and one set up in t + 3 has it.
+static void counter_timing(void)
+{
+  start();
+  begin("counter reads", 0);
+  event(5, UPDATE, BID, 0, 1, 1);
+  read_reg(UNMAPPED, 0, 0);
+  read_reg(UNMAPPED, 1, 0);
+  event(5, UPDATE, BID, 0, 1, 1);
+  tick();
+  read_reg(UNMAPPED, 1, 0);
+  read_reg(UNMAPPED, 2, 0);
+  expect("UNMAPPED counts up to the setup cycle", 0);
+
+  begin("counter reads off by one", 2);
+  event(5, UPDATE, BID, 0, 1, 1);
+  tick();
+  read_reg(UNMAPPED, 3, 0);
+  event(5, UPDATE, BID, 0, 1, 1);
+  tick();
+  tick();
+  read_reg(UNMAPPED, 3, 0);
+  expect("UNMAPPED one cycle early and one cycle late", 2);
+}
+
 static void split(void)
 {
   uint64_t before_split = 0;
@@ -581,6 +610,7 @@ static void split(void)
     }
     number = event(1000 + slot, UPDATE, ASK, 1, 3, slot == 64);
   }
+  idle(3);
   read_reg(SPLITS, 1, 0);
   deliver(2, 0x00020000u, 1, before_split, 1000, 0, 0);
   deliver(2, 0x00020000u, 2, number, 1064, 0, 0);
@@ -692,6 +722,7 @@ int main(void)
   conflation_and_threshold();
   remap();
   drops();
+  counter_timing();
   split();
   kcmd_in_flight();
   arbiter();
