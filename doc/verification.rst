@@ -623,6 +623,20 @@ accesses or map calls with traffic in ways the tests above do not.
      - ``D`` of each core 7 beat is d_J of its job with the last ``J``
        written. ``D`` of every beat whose core kept its ``J`` for 64 cycles
        before the beat, at least 500 of them.
+   * - ``remap_retry``
+     - 108 calls map(B, s), each meeting the first event of an instrument C
+       whose slot was just entered, so that C's map word is written back in
+       the cycle after its handshake. B goes to a free slot, or to the slot
+       of an instrument A in another word, which the engine writes a few
+       cycles after B's word. C sits in the word that the engine writes or
+       in another word of the same bank. The calls are written at an idle
+       stream with C's event 0 to 14 cycles after the write, or into an open
+       batch with C's event 1 to 12 cycles after its close. The timing comes
+       from the ingress design page (section Remap engine).
+     - C's event at each offset from 0 to 14 for all four kinds. Events of
+       B, of C again and of A (now unmapped) after each call, every beat
+       with ``D``, the accounting of ``overload``, ``UNMAPPED`` and ``RMAP``
+       of every slot used.
 
 Mutants
 -------

@@ -1409,6 +1409,10 @@ package tio_tb_test_pkg;
         test_regs_traffic regs_traffic = new();
         return regs_traffic;
       end
+      "remap_retry": begin
+        test_remap_retry remap_retry = new();
+        return remap_retry;
+      end
       default: return null;
     endcase
   endfunction

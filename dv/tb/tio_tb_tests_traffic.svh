@@ -248,3 +248,161 @@
                config_writes, staged_rounds, stable_checked);
     endtask
   endclass
+
+  // A fresh write-back meets a remap engine write. The first event of a
+  // freshly entered instrument C writes its map word back in the cycle after
+  // its handshake, and the call map(B, s) writes B's word and, when the old
+  // occupant A of s sits in another word, A's word a few cycles later. C's
+  // first event is swept over the cycles after the call, with C in the word
+  // that the engine writes or in another word of the same bank. Both write
+  // states and their one-cycle retry are described in the ingress design
+  // page (section Remap engine); that page is also where the bank and word
+  // of an instrument come from.
+  class test_remap_retry extends test_system;
+    localparam int unsigned IDLE_OFFSETS = 15;
+    localparam int unsigned OPEN_OFFSETS = 12;
+    localparam int unsigned FILLER = 10;
+    localparam int unsigned FIRST_WORD = 16;
+    localparam int unsigned WORD_STEP = 6;
+
+    int unsigned attempts;
+    int unsigned offsets_seen[int];
+
+    function new();
+      super.new("remap_retry", 800, 1500, 300_000);
+    endfunction
+
+    // B's word is w, A's w+2, and C sits in the word that the engine writes
+    // or in w+4. All three have the bank of w.
+    function automatic void instruments(
+      input  int unsigned attempt,
+      input  bit          old_word,
+      input  bit          share,
+      output int unsigned b,
+      output int unsigned a,
+      output int unsigned c
+    );
+      int unsigned word;
+
+      word = FIRST_WORD + WORD_STEP * attempt + ((attempt >> 1) & 1);
+      b    = 4 * word;
+      a    = 4 * (word + 2) + 2;
+      if (!share) begin
+        c = 4 * (word + 4) + 3;
+      end else if (old_word) begin
+        c = 4 * (word + 2) + 1;
+      end else begin
+        c = 4 * word + 1;
+      end
+    endfunction
+
+    task automatic attempt_call(
+      input bit          old_word,
+      input bit          share,
+      input bit          open_batch,
+      input int unsigned offset
+    );
+      int unsigned           b;
+      int unsigned           a;
+      int unsigned           c;
+      int unsigned           slot;
+      logic [APB_DATA_W-1:0] call;
+      longint unsigned       boundary;
+      longint unsigned       start;
+      longint unsigned       handshake;
+      longint                filler_close;
+      longint                c_index;
+
+      instruments(attempts, old_word, share, b, a, c);
+      slot = 2 * attempts;
+      map_now(c, slot + 1, 0);
+      if (old_word) begin
+        map_now(a, slot, 1);
+        void'(push_event(make_event(OP_UPDATE, SIDE_ASK, 3, 700 + attempts, a), 1'b1, 0));
+        e.settle();
+      end
+      call = map_cmd(1'b1, b, slot, attempts % 2);
+
+      if (!open_batch) begin
+        // Just after an edge, so that the write completes two edges later
+        // and C's event is accepted offset cycles after that
+        e.cycles(1);
+        #1;
+        start    = cycle_count;
+        boundary = e.seq;
+        c_index  = longint'(pushed);
+        void'(push_event(make_event(OP_UPDATE, SIDE_BID, 0, 1000 + attempts, c), 1'b1, offset));
+        apply_call(call, boundary);
+        e.apb.write_ok(REG_MAP_CMD, call);
+        while (!accepted(c_index)) begin
+          e.cycles(1);
+        end
+        handshake = closing_cycles[$];
+        offsets_seen[int'(handshake) - int'(start + 1)] += 1;
+      end else begin
+        for (int unsigned index = 0; index < FILLER; index++) begin
+          void'(push_event(random_event(IDLE_INSTR), index == FILLER - 1, 0));
+        end
+        filler_close = longint'(pushed) - 1;
+        boundary     = e.seq;
+        apply_call(call, boundary);
+        c_index = longint'(pushed);
+        void'(push_event(make_event(OP_UPDATE, SIDE_BID, 0, 1000 + attempts, c), 1'b1, offset));
+        while (!accepted(filler_close - FILLER + 3)) begin
+          e.cycles(1);
+        end
+        e.apb.write_ok(REG_MAP_CMD, call);
+        if (accepted(filler_close)) begin
+          fail($sformatf("attempt %0d: the call was written after its batch closed", attempts));
+        end
+      end
+      e.apb.wait_map_idle();
+
+      // B twice, C's second event, and A, which is unmapped now
+      void'(push_event(make_event(OP_UPDATE, SIDE_BID, 1, 2000 + attempts, b), 1'b1, 0));
+      void'(push_event(make_event(OP_UPDATE, SIDE_ASK, 2, 3000 + attempts, b), 1'b1, 0));
+      void'(push_event(make_event(OP_UPDATE, SIDE_BID, 1, 4000 + attempts, c), 1'b1, 0));
+      if (old_word) begin
+        void'(push_event(make_event(OP_UPDATE, SIDE_BID, 0, 5000 + attempts, a), 1'b1, 0));
+      end
+      e.settle();
+      attempts++;
+    endtask
+
+    virtual task body();
+      tracker_reset();
+      load_kernel(0, 1, 2, 3, 4, 5);
+      load_kernel(1, -3, 5, -7, 11, 13);
+      configure_core(0, ALL_LEVELS, 0, 0, 3);
+      configure_core(1, ALL_LEVELS, 1, 0, 1);
+      for (int unsigned slot = 0; slot < 2 * 2 * 2 * (IDLE_OFFSETS + OPEN_OFFSETS); slot++) begin
+        subscribe_slot(slot, 8'b0000_0011);
+      end
+      e.apb.credit(0, 4000);
+      e.apb.credit(1, 4000);
+
+      for (int unsigned kind = 0; kind < 4; kind++) begin
+        for (int unsigned offset = 0; offset < IDLE_OFFSETS; offset++) begin
+          attempt_call(kind[1], kind[0], 1'b0, offset);
+        end
+        for (int unsigned offset = 0; offset < OPEN_OFFSETS; offset++) begin
+          attempt_call(kind[1], kind[0], 1'b1, offset);
+        end
+      end
+
+      e.drain();
+      check_deliveries(1'b1, 1'b1);
+      for (int unsigned slot = 0; slot < 2 * attempts; slot++) begin
+        check_rmap(slot);
+      end
+      foreach (offsets_seen[offset]) begin
+        $display("remap_retry: C accepted %0d cycles after the call write in %0d attempts", offset,
+                 offsets_seen[offset]);
+      end
+      for (int offset = 0; offset < int'(IDLE_OFFSETS); offset++) begin
+        if (!offsets_seen.exists(offset) || offsets_seen[offset] != 4) begin
+          fail($sformatf("remap_retry: offset %0d was not reached by all four kinds", offset));
+        end
+      end
+    endtask
+  endclass
