@@ -637,6 +637,27 @@ accesses or map calls with traffic in ways the tests above do not.
        B, of C again and of A (now unmapped) after each call, every beat
        with ``D``, the accounting of ``overload``, ``UNMAPPED`` and ``RMAP``
        of every slot used.
+   * - ``counters_traffic``
+     - 12,000 events on 150 slots and 12 unmapped instruments, with a batch
+       of 65 to 76 slots every 1,500 events. Cores 4 and 5 get a few credits
+       at a time, and cores 6 and 7 none until the traffic has ended, so
+       they drop and conflate. A second thread reads a random counter every
+       few cycles, a third of the time two to four times back to back.
+     - Exactly one wait state on every counter read, and no counter read
+       below an earlier read of it. At rest, ``UNMAPPED`` and ``SPLITS``
+       equal the tracker's counts, and ``DROPS`` and ``CONFLATIONS`` of cores
+       6 and 7 equal a replay of their queue over the job order, both non
+       zero. After the drain, the accounting of ``overload``.
+   * - ``kset_traffic``
+     - 10,000 events at full rate on 64 slots spread over all eight kernel
+       sets. A second thread reads the three words of every set in turn,
+       some of them two or three times back to back. From the first third of
+       the events on, a third thread loads a random set every 100 to 300
+       cycles and reads it back at once.
+     - Every read equal to the weights of the last ``KCMD`` write completed
+       before it, with exactly one wait state, at least ten loads under
+       traffic, ``o_s_tready`` high throughout and the accounting of
+       ``overload``.
 
 Mutants
 -------

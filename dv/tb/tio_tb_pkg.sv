@@ -136,6 +136,7 @@ package tio_tb_pkg;
   class apb_master;
     virtual tio_tb_apb_if vif;
     bit                   busy;
+    int unsigned          wait_states;
 
     function new(input virtual tio_tb_apb_if vif);
       this.vif = vif;
@@ -176,9 +177,12 @@ package tio_tb_pkg;
       @(posedge vif.i_clk);
 
       vif.penable <= 1'b1;
-      do begin
+      wait_states = 0;
+      @(posedge vif.i_clk);
+      while (vif.pready !== 1'b1) begin
+        wait_states++;
         @(posedge vif.i_clk);
-      end while (vif.pready !== 1'b1);
+      end
       rdata  = vif.prdata;
       slverr = vif.pslverr;
 

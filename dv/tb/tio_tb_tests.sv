@@ -1413,6 +1413,14 @@ package tio_tb_test_pkg;
         test_remap_retry remap_retry = new();
         return remap_retry;
       end
+      "counters_traffic": begin
+        test_counters_traffic counters_traffic = new();
+        return counters_traffic;
+      end
+      "kset_traffic": begin
+        test_kset_traffic kset_traffic = new();
+        return kset_traffic;
+      end
       default: return null;
     endcase
   endfunction

@@ -92,6 +92,7 @@
     system_job_t     jobs[longint unsigned];
     longint unsigned last_job_seq[NUM_INSTR];
     int unsigned     slot_jobs[NUM_SLOTS];
+    int unsigned     job_slots[$];
     int unsigned     job_count;
     longint unsigned unmapped_events;
     int unsigned     splits;
@@ -168,6 +169,7 @@
         rate_ring[place] = 1'b0;
       end
       touched.delete();
+      job_slots.delete();
       jobs.delete();
       changes.delete();
       plans.delete();
@@ -260,6 +262,7 @@
         jobs[job_key(instr, seq)]   = job;
         last_job_seq[instr]         = seq;
         slot_jobs[touched[index]]  += 1;
+        job_slots.push_back(touched[index]);
         job_count                  += 1;
         touched_flag[touched[index]] = 1'b0;
       end

@@ -406,3 +406,368 @@
       end
     endtask
   endclass
+
+  // Every counter read again and again while traffic drops, conflates,
+  // splits and sends unmapped events. The model checks each value against
+  // the events counted before the read's setup cycle, exactly for UNMAPPED
+  // and SPLITS and within the bounds that the beats prove for DROPS and
+  // CONFLATIONS. Cores 6 and 7 get no credit until the traffic has ended, so
+  // their queues never lose a record to a grant and their counts follow from
+  // the job order alone.
+  class test_counters_traffic extends test_system;
+    localparam int unsigned NUM_MAPPED = 150;
+    localparam int unsigned NUM_UNMAPPED = 12;
+    localparam int unsigned NUM_EVENTS = 12_000;
+    localparam int unsigned SPLIT_EVERY = 1500;
+    localparam int unsigned FIRST_STARVED = 6;
+    localparam int unsigned QUEUE_PLACES = 32;
+
+    bit              traffic_done;
+    int unsigned     reads;
+    int unsigned     bursts;
+    int unsigned     split_batches;
+    longint unsigned last_value[logic [APB_ADDR_W-1:0]];
+
+    function new();
+      super.new("counters_traffic", 1000, 3000, 600_000);
+    endfunction
+
+    function automatic logic [APB_ADDR_W-1:0] random_counter();
+      int unsigned core;
+
+      core = $urandom_range(NUM_CORES - 1, 0);
+      case ($urandom_range(5, 0))
+        0: return REG_UNMAPPED;
+        1: return REG_SPLITS;
+        2, 3: return core_reg(core, CORE_DROPS);
+        default: return core_reg(core, CORE_CONFLATIONS);
+      endcase
+    endfunction
+
+    // One wait state, and never below an earlier read of the same counter
+    task automatic read_checked(
+      input  logic [APB_ADDR_W-1:0] addr,
+      output int unsigned           value
+    );
+      logic [APB_DATA_W-1:0] data;
+
+      e.apb.read_ok(addr, data);
+      value = data;
+      if (e.apb.wait_states != 1) begin
+        fail($sformatf("read of 0x%04h took %0d wait states, the counters take one", addr,
+                       e.apb.wait_states));
+      end
+      if (last_value.exists(addr) && longint'(value) < last_value[addr]) begin
+        fail($sformatf("counter 0x%04h went down from %0d to %0d", addr, last_value[addr], value));
+      end
+      last_value[addr] = value;
+      reads++;
+    endtask
+
+    task automatic read_loop();
+      logic [APB_ADDR_W-1:0] addr;
+      int unsigned           value;
+
+      while (!traffic_done) begin
+        addr = random_counter();
+        if ($urandom_range(2, 0) == 0) begin
+          repeat ($urandom_range(4, 2)) begin
+            read_checked(addr, value);
+          end
+          bursts++;
+        end else begin
+          read_checked(addr, value);
+        end
+
+        // At least two idle cycles, so that the credit writes get the bus
+        e.cycles($urandom_range(8, 2));
+      end
+    endtask
+
+    task automatic credit_loop();
+      while (!traffic_done) begin
+        e.cycles($urandom_range(50, 10));
+        e.apb.credit($urandom_range(5, 4), $urandom_range(6, 1));
+      end
+    endtask
+
+    // A batch over more than 64 slots, split once
+    function automatic void split_batch();
+      int unsigned chosen[$];
+      int unsigned instr;
+
+      while (chosen.size() < BATCH_SLOTS + $urandom_range(12, 1)) begin
+        instr = pool[$urandom_range(NUM_MAPPED - 1, 0)];
+        if (!(instr inside {chosen})) begin
+          chosen.push_back(instr);
+        end
+      end
+      foreach (chosen[index]) begin
+        void'(push_event(random_event(chosen[index]), index == chosen.size() - 1, 0));
+      end
+      split_batches++;
+    endfunction
+
+    // Drops and conflations of a core that never had a grant. A record is
+    // staged as soon as it is pending with nothing staged, because the queue
+    // needs 32 more jobs before it can drop anything.
+    function automatic void starved_counts(
+      input  int unsigned core,
+      output int unsigned drops,
+      output int unsigned conflations
+    );
+      bit          pending[NUM_SLOTS];
+      int unsigned queue[$];
+      bit          staged;
+
+      drops       = 0;
+      conflations = 0;
+      staged      = 1'b0;
+      foreach (job_slots[index]) begin
+        if (!sub_of[job_slots[index]][core]) begin
+          continue;
+        end
+        if (pending[job_slots[index]]) begin
+          conflations++;
+          continue;
+        end
+        pending[job_slots[index]] = 1'b1;
+        if (!staged) begin
+          staged = 1'b1;
+          continue;
+        end
+        if (queue.size() == QUEUE_PLACES) begin
+          pending[queue.pop_front()] = 1'b0;
+          drops++;
+        end
+        queue.push_back(job_slots[index]);
+      end
+    endfunction
+
+    virtual task body();
+      int unsigned instr;
+      int unsigned value;
+      int unsigned drops;
+      int unsigned conflations;
+
+      tracker_reset();
+      load_kernel(0, 3, -1, 4, -1, 5);
+      for (int unsigned index = 0; index < NUM_MAPPED + NUM_UNMAPPED; index++) begin
+        instr = (53 * index + 17) % (NUM_INSTR - 1);
+        pool.push_back(instr);
+        if (index < NUM_MAPPED) begin
+          map_now(instr, index, 0);
+        end
+      end
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        configure_core(core, ALL_LEVELS, core % NUM_OUTPUTS, 0, core % NUM_PRIOS);
+        if (core < 4) begin
+          e.apb.credit(core, 3000);
+        end
+      end
+      for (int unsigned slot = 0; slot < NUM_MAPPED; slot++) begin
+        subscribe_slot(slot, 8'b1100_0001 | NUM_CORES'($urandom) & 8'b0011_1110);
+      end
+
+      // Reads at an idle block, back to back
+      for (int unsigned index = 0; index < 4; index++) begin
+        read_checked(REG_UNMAPPED, value);
+        read_checked(core_reg(index, CORE_DROPS), value);
+      end
+
+      feed_gap             = 0;
+      batch_max            = 10;
+      e.sink.ready_percent = 90;
+      traffic_done         = 1'b0;
+      start_feeder();
+      fork
+        read_loop();
+        credit_loop();
+      join_none
+      while (pushed < NUM_EVENTS) begin
+        wait_events(SPLIT_EVERY);
+        stop_feeder();
+        split_batch();
+        start_feeder();
+      end
+      stop_feeder();
+      e.cycles(1000);
+      traffic_done = 1'b1;
+      e.cycles(20);
+
+      // Exact counts once every job has been applied
+      read_checked(REG_UNMAPPED, value);
+      if (value != unmapped_events) begin
+        fail($sformatf("UNMAPPED reads %0d at rest, the stream had %0d", value, unmapped_events));
+      end
+      read_checked(REG_SPLITS, value);
+      if (value != splits || splits < split_batches) begin
+        fail($sformatf("SPLITS reads %0d at rest, the stream had %0d", value, splits));
+      end
+      for (int unsigned core = FIRST_STARVED; core < NUM_CORES; core++) begin
+        starved_counts(core, drops, conflations);
+        read_checked(core_reg(core, CORE_DROPS), value);
+        if (value != drops) begin
+          fail($sformatf("DROPS of core %0d reads %0d, its job order gives %0d", core, value, drops));
+        end
+        read_checked(core_reg(core, CORE_CONFLATIONS), value);
+        if (value != conflations) begin
+          fail($sformatf("CONFLATIONS of core %0d reads %0d, its job order gives %0d", core, value,
+                         conflations));
+        end
+        if (drops == 0 || conflations == 0) begin
+          fail($sformatf("core %0d had %0d drops and %0d conflations, the test needs both", core,
+                         drops, conflations));
+        end
+      end
+
+      e.drain();
+      check_deliveries(1'b1, 1'b1);
+      $display("counters_traffic: %0d counter reads, %0d bursts, %0d split batches, %0d splits, %0d unmapped events",
+               reads, bursts, split_batches, splits, unmapped_events);
+    endtask
+  endclass
+
+  // Kernel sets read back while jobs run at full rate, first with the sets
+  // fixed and then while they are rewritten. Each read must equal the set as
+  // loaded by the last KCMD write that completed before it.
+  class test_kset_traffic extends test_system;
+    localparam int unsigned NUM_MAPPED = 64;
+    localparam int unsigned NUM_EVENTS = 10_000;
+
+    bit          traffic_done;
+    bit          rewriting;
+    int unsigned reads;
+    int unsigned rewrites;
+
+    function new();
+      super.new("kset_traffic", 1000, 3000, 400_000);
+    endfunction
+
+    function automatic logic [APB_DATA_W-1:0] set_word(
+      input int unsigned kset,
+      input int unsigned word
+    );
+      case (word)
+        0: return weight_pair(weights[kset][0], weights[kset][1]);
+        1: return weight_pair(weights[kset][2], weights[kset][3]);
+        default: return weight_pair(weights[kset][4], 0);
+      endcase
+    endfunction
+
+    task automatic read_word(
+      input int unsigned kset,
+      input int unsigned word
+    );
+      logic [APB_DATA_W-1:0] data;
+      logic [APB_DATA_W-1:0] expected;
+
+      e.apb.read_ok(kset_reg(kset, 4 * word), data);
+      expected = set_word(kset, word);
+      if (data !== expected) begin
+        fail($sformatf("set %0d word %0d reads 0x%08h, loaded 0x%08h", kset, word, data, expected));
+      end
+      if (e.apb.wait_states != 1) begin
+        fail($sformatf("read of set %0d word %0d took %0d wait states, the sets take one", kset,
+                       word, e.apb.wait_states));
+      end
+      reads++;
+    endtask
+
+    task automatic read_loop();
+      int unsigned order[$];
+      int unsigned word;
+
+      while (!traffic_done) begin
+        order = '{0, 1, 2, 3, 4, 5, 6, 7};
+        order.shuffle();
+        foreach (order[index]) begin
+          for (word = 0; word < 3; word++) begin
+            read_word(order[index], word);
+          end
+          if ($urandom_range(3, 0) == 0) begin
+            word = $urandom_range(2, 0);
+            repeat ($urandom_range(3, 2)) begin
+              read_word(order[index], word);
+            end
+          end
+
+          // Two idle cycles let a waiting writer take the bus
+          e.cycles(2);
+        end
+      end
+    endtask
+
+    // A new set, read back at once
+    task automatic rewrite_loop();
+      int unsigned kset;
+
+      while (!traffic_done) begin
+        e.cycles($urandom_range(300, 100));
+        if (!rewriting) begin
+          continue;
+        end
+        kset = $urandom_range(NUM_KSETS - 1, 0);
+        random_kernel(kset);
+        for (int unsigned word = 0; word < 3; word++) begin
+          read_word(kset, word);
+        end
+        rewrites++;
+      end
+    endtask
+
+    virtual task body();
+      int unsigned instr;
+
+      tracker_reset();
+      for (int unsigned kset = 0; kset < NUM_KSETS; kset++) begin
+        random_kernel(kset);
+      end
+      for (int unsigned index = 0; index < NUM_MAPPED; index++) begin
+        instr = (71 * index + 3) % (NUM_INSTR - 1);
+        pool.push_back(instr);
+        map_now(instr, index, index % NUM_KSETS);
+      end
+      for (int unsigned core = 0; core < 4; core++) begin
+        configure_core(core, ALL_LEVELS, core, 0, core);
+        e.apb.credit(core, 8000);
+      end
+      for (int unsigned slot = 0; slot < NUM_MAPPED; slot++) begin
+        subscribe_slot(slot, 8'b0000_1111);
+      end
+
+      feed_gap     = 0;
+      batch_max    = 12;
+      check_rate   = 1'b1;
+      traffic_done = 1'b0;
+      rewriting    = 1'b0;
+      start_feeder();
+      watch_tready = 1'b1;
+      fork
+        read_loop();
+        rewrite_loop();
+      join_none
+      wait_events(NUM_EVENTS / 3);
+      rewriting = 1'b1;
+      while (pushed < NUM_EVENTS) begin
+        e.cycles(100);
+      end
+      stop_feeder();
+      watch_tready = 1'b0;
+      traffic_done = 1'b1;
+      e.cycles(10);
+
+      // And once more at rest
+      for (int unsigned kset = 0; kset < NUM_KSETS; kset++) begin
+        for (int unsigned word = 0; word < 3; word++) begin
+          read_word(kset, word);
+        end
+      end
+      if (rewrites < 10) begin
+        fail($sformatf("only %0d sets rewritten under traffic", rewrites));
+      end
+      e.drain();
+      check_deliveries(1'b0, 1'b1);
+      $display("kset_traffic: %0d set reads, %0d sets rewritten under traffic", reads, rewrites);
+    endtask
+  endclass
