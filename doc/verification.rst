@@ -658,6 +658,16 @@ accesses or map calls with traffic in ways the tests above do not.
        before it, with exactly one wait state, at least ten loads under
        traffic, ``o_s_tready`` high throughout and the accounting of
        ``overload``.
+   * - ``remap_mix``
+     - 160 instruments mapped and 40 spare, every slot subscribed by all
+       eight cores, cores 0 to 2 with ample credit, 3 to 5 with a trickle
+       and 6 and 7 with none until the end. Thirteen rounds in random order
+       of one to four calls at an idle stream, one to three calls under
+       traffic, or two to four batches of 64 slots followed at once by one
+       to six calls at an idle stream while the drain works through them
+       (with a batch over the called instruments right after the calls in
+       every other such round). Three seeds.
+     - Tracker checks with ``D`` and ``RMAP`` of every slot.
 
 Mutants
 -------

@@ -1413,6 +1413,10 @@ package tio_tb_test_pkg;
         test_remap_retry remap_retry = new();
         return remap_retry;
       end
+      "remap_mix": begin
+        test_remap_mix remap_mix = new();
+        return remap_mix;
+      end
       "counters_traffic": begin
         test_counters_traffic counters_traffic = new();
         return counters_traffic;

@@ -407,6 +407,214 @@
     endtask
   endclass
 
+  // Map calls at an idle stream, under traffic and behind a drain backlog,
+  // in random order, so that markers meet jobs at every rate
+  class test_remap_mix extends test_system;
+    localparam int unsigned NUM_MAPPED = 160;
+    localparam int unsigned NUM_SPARE = 40;
+    localparam int unsigned NUM_ROUNDS = 12;
+    localparam int unsigned ROUND_EVENTS = 600;
+
+    bit          traffic_done;
+    int unsigned idle_calls;
+    int unsigned traffic_calls;
+    int unsigned backlog_calls;
+    int unsigned backlog_rounds;
+
+    function new();
+      super.new("remap_mix", 2000, 4000, 1_000_000);
+    endfunction
+
+    task automatic credit_loop();
+      while (!traffic_done) begin
+        e.cycles($urandom_range(60, 10));
+        e.apb.credit($urandom_range(5, 3), $urandom_range(24, 1));
+      end
+    endtask
+
+    function automatic int unsigned mapped_instr();
+      int unsigned instr;
+
+      do begin
+        instr = pool[$urandom_range(pool.size() - 1, 0)];
+      end while (slot_of[instr] == NONE);
+      return instr;
+    endfunction
+
+    // A random row of the remap table, with the instruments it touches
+    function automatic logic [APB_DATA_W-1:0] random_call(output int unsigned instrs[$]);
+      int unsigned instr;
+      int unsigned slot;
+
+      instr  = pool[$urandom_range(pool.size() - 1, 0)];
+      slot   = $urandom_range(NUM_MAPPED + NUM_SPARE - 1, 0);
+      instrs = '{instr, mapped_instr(), instr};
+      if (instr_of[slot] != NONE) begin
+        instrs.push_back(instr_of[slot]);
+      end
+      case ($urandom_range(4, 0))
+        0: return map_cmd(1'b0, instr, 0, 0);
+        1: begin
+          if (slot_of[instr] != NONE) begin
+            return map_cmd(1'b1, instr, slot_of[instr], $urandom_range(3, 0));
+          end
+          return map_cmd(1'b1, instr, slot, $urandom_range(3, 0));
+        end
+        default: return map_cmd(1'b1, instr, slot, $urandom_range(3, 0));
+      endcase
+    endfunction
+
+    task automatic idle_call();
+      logic [APB_DATA_W-1:0] call;
+      int unsigned           instrs[$];
+
+      call = random_call(instrs);
+      if (batch_open) begin
+        fail("remap_mix: a call meant for an idle stream finds a batch open");
+      end
+      issue_call(call);
+    endtask
+
+    // At an idle stream, so the call applies at once
+    task automatic issue_call(input logic [APB_DATA_W-1:0] call);
+      if (call[31]) begin
+        e.apb.map(call[11:0], call[24:16], call[30:28]);
+      end else begin
+        e.apb.unmap(call[11:0]);
+      end
+      apply_call(call, e.seq);
+    endtask
+
+    task automatic idle_round();
+      stop_feeder();
+      repeat ($urandom_range(4, 1)) begin
+        idle_call();
+        idle_calls++;
+      end
+      start_feeder();
+    endtask
+
+    task automatic traffic_round();
+      logic [APB_DATA_W-1:0] call;
+      int unsigned           instrs[$];
+
+      repeat ($urandom_range(3, 1)) begin
+        wait_events($urandom_range(120, 20));
+        call = random_call(instrs);
+        call_in(call, spread_batch(instrs, 16), null);
+        traffic_calls++;
+      end
+    endtask
+
+    // Batches of 64 slots at full rate, then calls at once on the idle
+    // stream while the drain still works through their jobs. Every other
+    // round sends a batch over the called instruments right after the calls.
+    task automatic backlog_round();
+      int unsigned chosen[$];
+      int unsigned instr;
+      int unsigned parts;
+      int unsigned calls;
+      int unsigned instrs[$];
+      int unsigned touched_instrs[$];
+      logic [APB_DATA_W-1:0] call;
+
+      stop_feeder();
+      parts = $urandom_range(4, 2);
+      for (int unsigned part = 0; part < parts; part++) begin
+        chosen.delete();
+        while (chosen.size() < BATCH_SLOTS) begin
+          instr = mapped_instr();
+          if (!(instr inside {chosen})) begin
+            chosen.push_back(instr);
+          end
+        end
+        foreach (chosen[index]) begin
+          void'(push_event(random_event(chosen[index]), index == BATCH_SLOTS - 1, 0));
+        end
+      end
+      e.events.wait_idle();
+
+      calls = $urandom_range(6, 1);
+      for (int unsigned index = 0; index < calls; index++) begin
+        call = random_call(instrs);
+        issue_call(call);
+        touched_instrs.push_back(call[11:0]);
+      end
+      backlog_calls += calls;
+      backlog_rounds++;
+
+      if (backlog_rounds % 2 == 0) begin
+        foreach (touched_instrs[index]) begin
+          void'(push_event(random_event(touched_instrs[index]), index == touched_instrs.size() - 1,
+                           0));
+        end
+      end
+      start_feeder();
+    endtask
+
+    virtual task body();
+      int unsigned instr;
+
+      tracker_reset();
+      for (int unsigned kset = 0; kset < 4; kset++) begin
+        random_kernel(kset);
+      end
+      for (int unsigned index = 0; index < NUM_MAPPED + NUM_SPARE; index++) begin
+        instr = (97 * index + 11) % (NUM_INSTR - 1);
+        pool.push_back(instr);
+        if (index < NUM_MAPPED) begin
+          map_now(instr, index, index % 4);
+        end
+      end
+
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        configure_core(core, core inside {4, 5} ? MASK_W'($urandom) | 32'h0001_0001 : ALL_LEVELS,
+                       core % NUM_OUTPUTS, core == 6 ? 32'h0100_0000 : 0, $urandom_range(3, 0));
+        if (core < 3) begin
+          e.apb.credit(core, 8000);
+        end else if (core < 6) begin
+          e.apb.credit(core, 32);
+        end
+      end
+      for (int unsigned slot = 0; slot < NUM_MAPPED + NUM_SPARE; slot++) begin
+        subscribe_slot(slot, 8'hFF);
+      end
+
+      feed_gap             = -1;
+      feed_junk            = 1'b1;
+      batch_max            = 16;
+      e.events.gap_percent = 10;
+      e.events.gap_max     = 3;
+      e.sink.ready_percent = $urandom_range(100, 70);
+      traffic_done         = 1'b0;
+      fork
+        credit_loop();
+      join_none
+      start_feeder();
+      for (int unsigned round = 0; round < NUM_ROUNDS; round++) begin
+        wait_events(ROUND_EVENTS);
+        case ($urandom_range(2, 0))
+          0: idle_round();
+          1: traffic_round();
+          default: backlog_round();
+        endcase
+      end
+      backlog_round();
+      wait_events(ROUND_EVENTS);
+      stop_feeder();
+      traffic_done         = 1'b1;
+      e.sink.ready_percent = 100;
+      e.drain();
+
+      check_deliveries(1'b1, 1'b0);
+      for (int unsigned slot = 0; slot < NUM_SLOTS; slot++) begin
+        check_rmap(slot);
+      end
+      $display("remap_mix: %0d calls at an idle stream, %0d under traffic, %0d behind %0d backlogs",
+               idle_calls, traffic_calls, backlog_calls, backlog_rounds);
+    endtask
+  endclass
+
   // Every counter read again and again while traffic drops, conflates,
   // splits and sends unmapped events. The model checks each value against
   // the events counted before the read's setup cycle, exactly for UNMAPPED
