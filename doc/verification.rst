@@ -168,9 +168,10 @@ Free orderings
 ~~~~~~~~~~~~~~
 
 Where the specification leaves an order free, the model accepts every outcome
-that the order allows. A job counts as "in flight" from the cycle before its
-batch closed until a grant of a beat carrying it or a later job, and at most
-1,024 cycles.
+that the order allows. A job counts as "in flight" from the cycle after its
+batch's closing handshake until a grant of a beat carrying it or a later job,
+and at most 1,024 cycles. A configuration write that completes in the closing
+cycle or earlier must therefore be seen by the job.
 
 .. list-table::
    :header-rows: 1

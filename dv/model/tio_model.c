@@ -402,8 +402,8 @@ static uint64_t magnitude(int32_t value)
 }
 
 // Windows of a job. Weights may change from the first event of the batch on,
-// configuration from the close on, and both until the job is known to be
-// applied or JOB_FLIGHT has passed.
+// configuration after the closing handshake, and both until the job is known
+// to be applied or JOB_FLIGHT has passed.
 static uint64_t job_end(const item_t *job, uint64_t limit)
 {
   uint64_t end = job->close_cycle + JOB_FLIGHT;
@@ -424,7 +424,7 @@ static uint64_t before(uint64_t cycle)
 static eligibility_t classify(const item_t *job, unsigned core, int resync, uint64_t limit)
 {
   eligibility_t result;
-  uint64_t first = before(job->close_cycle);
+  uint64_t first = job->close_cycle;
   uint64_t last = job_end(job, limit);
   uint64_t subs[MAX_VALUES];
   uint64_t interests[MAX_VALUES];
