@@ -12,8 +12,8 @@ specification alone and never looks inside the block. The clock runs at
 Every input is driven with a nonblocking assignment just after a rising edge,
 and a single monitor samples all ports at the rising edge. Each cycle the
 monitor reports to the model, in this order, the reset, a handshake on the
-event stream, a completed APB transfer, a handshake on the delivery stream and
-the four ``o_arb_`` outputs. The model checks every beat, read value,
+event stream, the setup phase of an APB transfer, a completed APB transfer, a
+handshake on the delivery stream and the four ``o_arb_`` outputs. The model checks every beat, read value,
 ``PSLVERR`` and arbitration decision as they happen and prints an ``ERROR``
 line on a mismatch.
 
@@ -149,7 +149,8 @@ would have taken.
        subscribed and had a hit (or the resync flag). ``CONFLATED`` is 0 when
        that job is the one the beat carries and 1 when it is an earlier one.
    * - ``D``
-     - d_J of the job, with ``J`` as the core's ``CFG`` held at the grant.
+     - d_J of the job, with ``J`` as the core's ``CFG`` held in the grant
+       cycle. A ``CFG`` write that completes in the grant cycle is not seen.
    * - ``SEQ``
      - Strictly increasing per core and instrument.
    * - Bits 127:126, ``o_m_tlast``
@@ -167,9 +168,10 @@ Free orderings
 ~~~~~~~~~~~~~~
 
 Where the specification leaves an order free, the model accepts every outcome
-that the order allows. A job counts as "in flight" from the cycle before its
-batch closed until a grant of a beat carrying it or a later job, and at most
-1,024 cycles.
+that the order allows. A job counts as "in flight" from the cycle after its
+batch's closing handshake until a grant of a beat carrying it or a later job,
+and at most 1,024 cycles. A configuration write that completes in the closing
+cycle or earlier must therefore be seen by the job.
 
 .. list-table::
    :header-rows: 1
@@ -186,8 +188,6 @@ batch closed until a grant of a beat carrying it or a later job, and at most
      - Any version of the set's weights held from the cycle before the
        batch's first event until the end of the flight, the same version for
        both sides. A mix of old and new weights is an error.
-   * - ``J`` written close to a grant
-     - ``J`` held in the cycle before, of or after the grant.
    * - Queue drop
      - A beat with ``RESYNC`` set and an all-ones mask but no enter marker
        before it, if the core could have held 32 other pending records when
@@ -204,21 +204,23 @@ batch closed until a grant of a beat carrying it or a later job, and at most
      - Set from 3 to 511 cycles after the last reset cycle and clear from 518
        cycles on. A ``SUB`` or ``RMAP`` access without ``PSLVERR`` must
        not complete in the first range.
-   * - ``UNMAPPED``, ``SPLITS``
-     - Any value that the count had in the last 32 cycles.
    * - ``CREDIT`` read
      - The count at the end of the read's cycle or of one of the three
        cycles before.
    * - ``o_arb_credit``
      - Exactly count not zero, except that a write that lifts a count from
        zero may show one cycle late.
-   * - ``PRIO`` written close to a grant
-     - A pick made with the old ``PRIO`` during two cycles after the write.
 
-``DROPS`` and ``CONFLATIONS`` are checked against bounds. The lower bound
-counts the drops and conflations that the delivered beats prove. The upper
-bound counts the records that could have been dropped and the jobs that met a
-possibly pending record. A configuration or kernel write while jobs may be in
+A counter read returns the events counted before the read's setup cycle
+(interface specification, section Counter reads), so the model keeps the
+cycle of every recent step of a count. ``UNMAPPED`` and ``SPLITS`` are exact,
+with an unmapped event accepted in cycle t counted in t + 2 and a split in
+t + 3. ``DROPS`` and ``CONFLATIONS`` are checked against bounds. The lower
+bound counts the drops and conflations that the delivered beats prove and
+whose grant came before the setup cycle. The upper bound counts the records
+that could have been dropped and the jobs that met a possibly pending record,
+among the jobs whose batch closed at least two cycles before the setup
+cycle. A configuration or kernel write while jobs may be in
 flight makes the upper bound unknown for the affected cores until the next
 reset, and only the lower bound is checked from then on.
 
@@ -235,7 +237,8 @@ The arbiter model is exact. Every cycle out of reset it forms the requests
 from ``o_arb_staged`` and ``o_arb_credit``, computes each core's effective
 priority from ``PRIO`` and its wait count, and checks that ``o_arb_grant``
 names the core that the rule of the specification picks, or is zero when
-``o_arb_room`` is clear or nobody requests. It then advances the wait counts
+``o_arb_room`` is clear or nobody requests. A ``PRIO`` write takes part in the
+picks from the cycle after the one in which it completes. It then advances the wait counts
 and the pointer of the granted priority with the grant that was seen, so that
 one fault is reported once. Credit counts follow ``CREDIT`` writes and grants,
 a write and a grant in the same cycle both apply, and a sum above 65,535
@@ -260,8 +263,8 @@ Limits
   can pass while the model's bound is at 32 or above.
 * ``o_arb_staged`` is checked only through the grants and beats that follow
   from it.
-* The timing of ``MAP_BUSY``, ``STATUS.INIT`` and the event counters is
-  checked within the windows above, and the latency and rate targets are left
+* The timing of ``MAP_BUSY`` and ``STATUS.INIT`` is checked within the
+  windows above, and the latency and rate targets are left
   to the testbench.
 * Register histories keep the last eight values. A job in flight across more
   writes than that sees the register as unknown.
@@ -274,9 +277,9 @@ Self-test
 cases and, for most of them, a wrong variant that the model must report. The
 cases cover each opcode's row change and mask, a five-tap kernel worked by
 hand at ``J`` = 1 and 4, saturation at both ends, conflation, interest and
-threshold hits, the boundary rule and markers, drops, a split batch, kernel
-writes in flight, arbitration with aging, credit overflow and an undelivered
-record. It builds and runs from the repository root::
+threshold hits, the boundary rule and markers, drops, the cycle up to which
+``UNMAPPED`` counts, a split batch, kernel writes in flight, arbitration with
+aging, credit overflow and an undelivered record. It builds and runs from the repository root::
 
    mkdir -p build
    gcc -O2 -Wall -Wextra -o build/tio_model_test dv/model/tio_model.c \
@@ -596,8 +599,76 @@ model:
      - Tracker only.
 
 The eight-core tests above cover arbitration, aging, credit overflow and
-drops with several cores. Configuration writes other than kernel sets and
-subscriptions are not made during traffic by any test yet.
+drops with several cores.
+
+Register and remap traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests use the feeder and tracker of the system tests and meet register
+accesses or map calls with traffic in ways the tests above do not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks besides the model and the tracker
+   * - ``regs_traffic``
+     - 12,000 events at full rate on 40 instruments and eight cores. About
+       every ten cycles one of cores 0 to 6 gets a new random ``INTEREST``,
+       ``CFG`` (``J`` and ``PRIO``) or ``THRESHOLD``, with thresholds near
+       the size of d_J. Core 7 has no credit and holds a staged record while
+       its ``J`` is changed once or twice, and then gets one credit, in 16
+       rounds.
+     - ``D`` of each core 7 beat is d_J of its job with the last ``J``
+       written. ``D`` of every beat whose core kept its ``J`` for 64 cycles
+       before the beat, at least 500 of them.
+   * - ``remap_retry``
+     - 108 calls map(B, s), each meeting the first event of an instrument C
+       whose slot was just entered, so that C's map word is written back in
+       the cycle after its handshake. B goes to a free slot, or to the slot
+       of an instrument A in another word, which the engine writes a few
+       cycles after B's word. C sits in the word that the engine writes or
+       in another word of the same bank. The calls are written at an idle
+       stream with C's event 0 to 14 cycles after the write, or into an open
+       batch with C's event 1 to 12 cycles after its close. The timing comes
+       from the ingress design page (section Remap engine).
+     - C's event at each offset from 0 to 14 for all four kinds. Events of
+       B, of C again and of A (now unmapped) after each call, every beat
+       with ``D``, the accounting of ``overload``, ``UNMAPPED`` and ``RMAP``
+       of every slot used.
+   * - ``counters_traffic``
+     - 12,000 events on 150 slots and 12 unmapped instruments, with a batch
+       of 65 to 76 slots every 1,500 events. Cores 4 and 5 get a few credits
+       at a time, and cores 6 and 7 none until the traffic has ended, so
+       they drop and conflate. A second thread reads a random counter every
+       few cycles, a third of the time two to four times back to back.
+     - Exactly one wait state on every counter read, and no counter read
+       below an earlier read of it. At rest, ``UNMAPPED`` and ``SPLITS``
+       equal the tracker's counts, and ``DROPS`` and ``CONFLATIONS`` of cores
+       6 and 7 equal a replay of their queue over the job order, both non
+       zero. After the drain, the accounting of ``overload``.
+   * - ``kset_traffic``
+     - 10,000 events at full rate on 64 slots spread over all eight kernel
+       sets. A second thread reads the three words of every set in turn,
+       some of them two or three times back to back. From the first third of
+       the events on, a third thread loads a random set every 100 to 300
+       cycles and reads it back at once.
+     - Every read equal to the weights of the last ``KCMD`` write completed
+       before it, with exactly one wait state, at least ten loads under
+       traffic, ``o_s_tready`` high throughout and the accounting of
+       ``overload``.
+   * - ``remap_mix``
+     - 160 instruments mapped and 40 spare, every slot subscribed by all
+       eight cores, cores 0 to 2 with ample credit, 3 to 5 with a trickle
+       and 6 and 7 with none until the end. Thirteen rounds in random order
+       of one to four calls at an idle stream, one to three calls under
+       traffic, or two to four batches of 64 slots followed at once by one
+       to six calls at an idle stream while the drain works through them
+       (with a batch over the called instruments right after the calls in
+       every other such round). Three seeds.
+     - Tracker checks with ``D`` and ``RMAP`` of every slot.
 
 Cover points
 ------------

@@ -1257,6 +1257,7 @@ package tio_tb_test_pkg;
   `include "tio_tb_tests_cores.svh"
   `include "tio_tb_tests_system.svh"
   `include "tio_tb_tests_regs.svh"
+  `include "tio_tb_tests_traffic.svh"
 
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
@@ -1403,6 +1404,26 @@ package tio_tb_test_pkg;
       "random_system": begin
         test_random_system random_system = new();
         return random_system;
+      end
+      "regs_traffic": begin
+        test_regs_traffic regs_traffic = new();
+        return regs_traffic;
+      end
+      "remap_retry": begin
+        test_remap_retry remap_retry = new();
+        return remap_retry;
+      end
+      "remap_mix": begin
+        test_remap_mix remap_mix = new();
+        return remap_mix;
+      end
+      "counters_traffic": begin
+        test_counters_traffic counters_traffic = new();
+        return counters_traffic;
+      end
+      "kset_traffic": begin
+        test_kset_traffic kset_traffic = new();
+        return kset_traffic;
       end
       default: return null;
     endcase
