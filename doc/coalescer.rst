@@ -5,7 +5,8 @@ The coalescer (``tio_coalescer``) folds the beats of a batch into one entry
 per touched slot and hands closed batches to the drain
 (``tio_coalescer_drain``), which starts one slot job at most every two cycles
 towards the kernel and presents the job's header and any remap markers when
-the kernel result appears. The rules for batches, splits, sequence numbers
+the kernel result appears. Markers are sent only against credits for the
+queue manager's marker bank. The rules for batches, splits, sequence numbers
 and markers are in the Tioga-OBT interface specification, sections Batches
 and jobs and Remapping. This page explains how the unit keeps up with one
 event per cycle without searching a memory.
@@ -111,6 +112,21 @@ at a batch boundary and the next call waits for it, so there is at most one
 such set per batch. A splitting beat that carries markers gives them to the
 new batch, and markers that came earlier stay with the batch being split off.
 
+The drain must know that a batch has markers before it reads the batch's
+first entry (see Marker credits), and the batch queue is read far too late
+for that. So every ring entry has a flag in ``mark_first_r`` that is set when
+the entry opens a batch with markers. Each allocation writes its entry's flag,
+set for a marker entry and for a batch's first entry whose beat carries
+markers, clear otherwise. Markers held in ``mark_open_r`` set the flag of the
+open batch's first entry (``open_first_r``) when they arrive. The writes are
+made one cycle after the lookup to keep the compare off the 160 flag enables,
+and they still land a cycle before the batch can be read or bypassed.
+
+For example, a batch touches slot 41 (entry 17, flag cleared) and slot 7
+(entry 18, flag cleared), and then a beat on slot 7 brings an enter marker.
+The marker goes into ``mark_open_r`` and sets the flag of entry 17, so the
+drain treats entry 17 as the one that sends the marker.
+
 Pipeline
 --------
 
@@ -160,6 +176,30 @@ of a batch are presented with its first entry, so they come after every
 header of the batches before it. When a marker and a header share a cycle,
 the marker applies first (Tioga-OBT design, section Streams between units).
 
+Marker credits
+~~~~~~~~~~~~~~
+
+The queue manager keeps markers in a bank of two entries until every core
+has applied them, and pulses ``o_mark_free`` each time an entry retires. The
+drain holds one credit per free bank entry in ``credit_r``, two after reset.
+A batch with markers takes a credit when its first entry is read or bypassed,
+and ``i_mark_free`` gives one back. While ``credit_r`` is zero, a flagged
+entry at the read pointer is neither read nor bypassed, so it and every entry
+behind it wait. Entries ahead of it are already read and go on.
+
+The credit is taken at the read, not when the marker leaves the drain,
+because the marker needs another ``KERNEL_LATENCY`` cycles on the header
+timeline and one in the matcher before it reaches the bank. Taking it early
+means that markers on that path are always paid for. A returned credit is
+used from the next cycle, so that the bank's retire logic does not reach the
+read enable.
+
+Markers can therefore leave in consecutive cycles, for example two marker
+entries read back to back. In ``remap_burst``, twelve marker entries behind a
+64-job batch reach the queue manager in back-to-back pairs, one pair every
+ten or eleven cycles, which is the round trip of a credit when the cores
+are idle.
+
 Ring entries are freed as the header side reads them. A batch queue entry is
 freed when the first entry of the following batch is read, because only then
 is it certain that the batch's last header has been read.
@@ -172,7 +212,8 @@ result, in the cycle of the ring write (cycle 4 of the latency budget). The
 batch must close on a mapped beat on its only slot without splitting, so the
 shadow result is the slot's final state. The drain is idle when it has no
 ready entry, has no read data in this cycle and started no job in the
-previous cycle. The bypass moves both pointers past the entry and sends a
+previous cycle. A batch with markers is not bypassed without a credit, and
+its entry is read from the ring once a credit returns. The bypass moves both pointers past the entry and sends a
 token like any other job, so the header side does not see the difference.
 
 Flow control
@@ -225,6 +266,9 @@ Ports
    * - ``o_mark_valid``, ``o_mark``
      - out
      - Remap markers, ahead of a header in the same cycle
+   * - ``i_mark_free``
+     - in
+     - Pulse for each marker bank entry that the queue manager retires
    * - ``o_split_count``
      - out
      - Batches split at the 65th slot, wrapping at 2^32
@@ -260,10 +304,14 @@ Registers
      - 0
      - Markers of the open batch
    * - ``p1_*``, ``p2_*``
-     - 24, 23
+     - 35, 23
      - valid bits 0
      - Ring write, ready pointer and bypass of the beat, aligned with
-       ``i_upd``
+       ``i_upd``, and the beat's marker flag writes
+   * - ``mark_first_r``
+     - 160 x 1
+     - none
+     - Ring entry opens a batch with markers
    * - ``ring_used_r``, ``desc_used_r``
      - 8 each
      - 0
@@ -276,6 +324,10 @@ Registers
      - 8 each
      - 0
      - Drain read pointer, end of the closed entries
+   * - ``credit_r``
+     - 2
+     - 2
+     - Free marker bank entries not yet taken
    * - ``hint_valid_r``, ``hint_idx_r``
      - 1, 8
      - 0, none
@@ -302,12 +354,27 @@ batch, that reads only touch closed entries, that a bypass takes exactly the
 entry being closed, and that the header side's pointer matches the entry the
 token came from.
 
+For the markers, the drain checks that ``credit_r`` stays between zero and
+two, that no credit is taken at zero and none returned at two, and that a
+credit taken for a read or a bypass is followed by a marker at the output
+exactly when the header timeline brings it there, and every marker by such a
+credit. Independently of the credit logic, it counts the markers sent and
+not yet freed, and checks that a marker never leaves while two are
+outstanding and that no free pulse arrives while none is. The cover
+properties ``c_marker_credit_stall`` (a flagged entry waits for a credit) and
+``c_marker_back_to_back`` (markers in consecutive cycles) show that both
+cases occur.
+
 Size and timing
 ---------------
 
-Synthesis of the unit alone on ASAP7 at the slow corner gives 4,874 standard
-cells (920 flops) beside 21 register-file macros. The same unit with a
-two-entry list gave 1,522 cells, so the 64-entry list with its compare and
-write enables costs about 3,350 cells, some 52 per entry. The worst path runs from the beat through the list compare into
-the batch queue pointer and meets 2.56 ns with about 0.3 ns to spare, with the
-block's input delay of 0.5 ns on the unit's ports.
+Synthesis of the unit alone on ASAP7 at the slow corner (``make synth`` with
+``SYNTH_TOP=tio_coalescer``) gives 5,657 standard cells (1,060 flops) beside
+21 register-file macros. The same run without the marker credits gave 4,723
+cells (888 flops), so the 160 marker flags with their write decoders and read
+multiplexer cost about 930 cells. An earlier run with a two-entry list gave
+1,522 cells, so the 64-entry list with its compare and write enables costs
+about 3,350 cells, some 52 per entry. The worst path runs from the beat
+through the list compare into the batch queue pointer and meets 2.56 ns with
+0.27 ns to spare by the synthesis estimate of the layout, with the block's
+input delay of 0.5 ns on the unit's ports.

@@ -26,6 +26,7 @@ module tio_coalescer
   output job_hdr_t                     o_hdr,
   output logic                         o_mark_valid,
   output marker_t                      o_mark,
+  input  logic                         i_mark_free,
   output logic                         o_split_inc
 );
 
@@ -110,6 +111,10 @@ module tio_coalescer
   logic                                     p1_ready_valid_r;
   logic    [ RING_IDX_W-1:0]                p1_ready_ptr_r;
   logic                                     p1_bypass_ok_r;
+  logic                                     p1_alloc_r;
+  logic                                     p1_alloc_mark_r;
+  logic                                     p1_late_mark_r;
+  logic    [ RING_IDX_W-1:0]                p1_open_first_r;
   logic                                     p2_valid_r;
   logic                                     p2_mapped_r;
   logic                                     p2_write_r;
@@ -119,6 +124,12 @@ module tio_coalescer
   logic                                     p2_ready_valid_r;
   logic    [ RING_IDX_W-1:0]                p2_ready_ptr_r;
   logic                                     p2_bypass_ok_r;
+
+  // Marker flags
+  logic                                     mark_first_r     [OPRING_DEPTH];
+  logic                                     alloc_mark;
+  logic                                     late_mark;
+  logic                                     mark_due;
 
   // Memories
   logic                                     operand_ren;
@@ -322,6 +333,49 @@ module tio_coalescer
     p2_ready_ptr_r <= p1_ready_ptr_r;
   end
 
+  // Marker flags
+  //
+  // The drain must know before it reads an entry whether the entry opens a
+  // batch with markers, so that it can hold the batch until the queue
+  // manager's marker bank has room. Every allocation writes the entry's flag,
+  // and markers arriving once the batch has entries set the flag of its first
+  // entry. The writes are made a cycle late to keep the list lookup off the
+  // flag enables, and still land a cycle before the batch can be read.
+  assign alloc_mark = mark_entry || (ev_has_mark && new_slot && list_base == '0);
+  assign late_mark  = ev_has_mark && list_count_r != '0 && !split;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p1_alloc_r     <= 1'b0;
+      p1_late_mark_r <= 1'b0;
+    end else begin
+      p1_alloc_r     <= ring_alloc;
+      p1_late_mark_r <= late_mark;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p1_alloc_mark_r <= alloc_mark;
+    p1_open_first_r <= open_first_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (p1_alloc_r) begin
+      mark_first_r[p1_idx_r] <= p1_alloc_mark_r;
+    end
+    if (p1_late_mark_r) begin
+      mark_first_r[p1_open_first_r] <= 1'b1;
+    end
+  end
+
+  // Indices past the ring's end read as clear
+  always_comb begin
+    mark_due = 1'b0;
+    for (int unsigned idx = 0; idx < OPRING_DEPTH; idx++) begin
+      mark_due |= mark_first_r[idx] && operand_raddr == RING_IDX_W'(idx);
+    end
+  end
+
   // Operand and header rings, batch seq queue. Their enables are held off in
   // reset because the enable registers hold anything until its first edge.
   assign operand_wdata = {p2_job_r, p2_first_r, i_upd.ev.kset, i_upd.bid, i_upd.ask};
@@ -381,6 +435,8 @@ module tio_coalescer
       .i_hint_valid   (p2_write_r && !p2_job_r),
       .i_hint_idx     (p2_idx_r),
       .i_bypass_valid (p2_bypass_ok_r),
+      .i_mark_due     (mark_due),
+      .i_mark_free    (i_mark_free),
       .i_bypass_kset  (i_upd.ev.kset),
       .i_bypass_bid   (i_upd.bid),
       .i_bypass_ask   (i_upd.ask),

@@ -11,7 +11,8 @@ module tio_coalescer_drain
     parameter int unsigned DESC_IDX_W = $clog2(DESC_DEPTH),
     parameter int unsigned OPERAND_W = 2 + KSET_W + 2 * KERNEL_LEVELS * QTY_W,
     parameter int unsigned HEADER_W = SLOT_W + INSTR_W + MASK_W,
-    parameter int unsigned BATCH_W = $bits(marker_t) + SEQ_W
+    parameter int unsigned BATCH_W = $bits(marker_t) + SEQ_W,
+    parameter int unsigned MARK_CREDITS = 2
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,
@@ -23,6 +24,8 @@ module tio_coalescer_drain
   input  kset_t                         i_bypass_kset,
   input  side_levels_t                  i_bypass_bid,
   input  side_levels_t                  i_bypass_ask,
+  input  logic                          i_mark_due,
+  input  logic                          i_mark_free,
   output logic                          o_operand_ren,
   output logic         [RING_IDX_W-1:0] o_operand_raddr,
   input  logic         [ OPERAND_W-1:0] i_operand_rdata,
@@ -45,6 +48,7 @@ module tio_coalescer_drain
 );
 
   localparam int unsigned TOKEN_STAGES = KERNEL_LATENCY - 1;
+  localparam int unsigned MARK_CREDIT_W = $clog2(MARK_CREDITS + 1);
 
   // Read side
   logic [RING_IDX_W-1:0] ready_r;
@@ -62,6 +66,11 @@ module tio_coalescer_drain
   logic [RING_IDX_W-1:0] hint_idx_r;
   logic hint_pop;
   logic hint_push;
+
+  // Marker credits
+  logic [MARK_CREDIT_W-1:0] credit_r;
+  logic mark_hold;
+  logic mark_spend;
 
   // Operand entry
   logic op_job;
@@ -101,7 +110,7 @@ module tio_coalescer_drain
   assign rd_ptr_inc = (rd_ptr_r == RING_IDX_W'(OPRING_DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
   assign pending = rd_ptr_r != ready_r;
   assign idle = !pending && !rd_data_valid_r && !job_prev_r;
-  assign bypass = i_bypass_valid && idle;
+  assign bypass = i_bypass_valid && idle && !mark_hold;
 
   // Jobs
   assign o_job_valid = (rd_data_valid_r && op_job) || bypass;
@@ -115,7 +124,7 @@ module tio_coalescer_drain
   // one is two cycles away. A hinted entry is known to hold markers only and
   // may be read in the job's cycle, which puts its markers in the gap.
   assign hint_match = hint_valid_r && hint_idx_r == rd_ptr_r;
-  assign issue = pending && (!o_job_valid || hint_match);
+  assign issue = pending && (!o_job_valid || hint_match) && !mark_hold;
   assign o_operand_ren = issue;
   assign o_operand_raddr = rd_ptr_r;
 
@@ -139,6 +148,25 @@ module tio_coalescer_drain
 
   always_ff @(posedge i_clk) begin
     rd_hinted_r <= hint_match;
+  end
+
+  // Marker credits
+  //
+  // Each credit is a free entry of the queue manager's marker bank. A batch
+  // with markers takes one when its first entry is read or bypassed, which is
+  // earlier than its markers reach the bank, so markers on the header timeline
+  // and in the matcher are already paid for. Without a credit the entry and
+  // everything behind it wait. The returned credit is used from the next
+  // cycle on to keep the queue manager's retire logic off the read enables.
+  assign mark_hold  = i_mark_due && credit_r == '0;
+  assign mark_spend = i_mark_due && (issue || bypass);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_r <= MARK_CREDIT_W'(MARK_CREDITS);
+    end else begin
+      credit_r <= credit_r - MARK_CREDIT_W'(mark_spend) + MARK_CREDIT_W'(i_mark_free);
+    end
   end
 
   // One hint is kept at a time, and a marker entry that finds it taken is read
@@ -238,10 +266,20 @@ module tio_coalescer_drain
 `ifndef SYNTHESIS
   logic [RING_IDX_W-1:0] rd_idx_r;
   logic [TOKEN_STAGES-1:0][RING_IDX_W-1:0] tok_idx_r;
+  logic [MARK_CREDIT_W-1:0] marks_out_r;
 
   always_ff @(posedge i_clk) begin
     rd_idx_r  <= rd_ptr_r;
     tok_idx_r <= {tok_idx_r[TOKEN_STAGES-2:0], bypass ? rd_ptr_r : rd_idx_r};
+  end
+
+  // Markers sent and not yet freed, counted at the output
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      marks_out_r <= '0;
+    end else begin
+      marks_out_r <= marks_out_r + MARK_CREDIT_W'(o_mark_valid) - MARK_CREDIT_W'(i_mark_free);
+    end
   end
 
   a_header_in_step :
@@ -269,6 +307,45 @@ module tio_coalescer_drain
   a_markers_entry :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       out_valid_r && !out_job_r |-> o_mark_valid);
+
+  a_credit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) credit_r <= MARK_CREDIT_W'(MARK_CREDITS));
+
+  a_credit_spend :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_spend |-> credit_r != '0);
+
+  a_credit_return :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_mark_free |-> credit_r != MARK_CREDIT_W'(MARK_CREDITS));
+
+  a_mark_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_mark_valid |-> marks_out_r < MARK_CREDIT_W'(MARK_CREDITS) || i_mark_free);
+
+  a_mark_free_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mark_free |-> marks_out_r != '0);
+
+  // The flag and the batch queue must agree on every batch with markers
+  a_mark_read_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      issue && i_mark_due |-> ##(KERNEL_LATENCY + 1) o_mark_valid);
+
+  a_mark_bypass_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      bypass && i_mark_due |-> ##KERNEL_LATENCY o_mark_valid);
+
+  a_mark_paid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |-> $past(
+      issue && i_mark_due, KERNEL_LATENCY + 1
+  ) || $past(
+      bypass && i_mark_due, KERNEL_LATENCY
+  ));
+
+  c_marker_credit_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mark_hold && pending);
+
+  c_marker_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid ##1 o_mark_valid);
 
   a_read_closed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) issue |-> pending);

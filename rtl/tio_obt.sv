@@ -166,6 +166,7 @@ module tio_obt
     .o_hdr         (hdr),
     .o_mark_valid  (hdr_mark_valid),
     .o_mark        (hdr_mark),
+    .i_mark_free   (mark_free),
     .o_split_inc   (split_inc)
   );
 
