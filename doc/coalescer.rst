@@ -65,6 +65,10 @@ reads the two halves at different times:
      - 160 x 68
      - markers and seq of a batch
      - one cycle before each header
+   * - Flag memory
+     - 160 x 1
+     - batch opened by the entry has markers
+     - with the operand ring
 
 The first flag marks the entry at position 0, which opens its batch in ring
 order. The job flag is clear only on an entry that holds markers alone (see
@@ -112,20 +116,23 @@ at a batch boundary and the next call waits for it, so there is at most one
 such set per batch. A splitting beat that carries markers gives them to the
 new batch, and markers that came earlier stay with the batch being split off.
 
-The drain must know that a batch has markers before it reads the batch's
-first entry (see Marker credits), and the batch queue is read far too late
-for that. So every ring entry has a flag in ``mark_first_r`` that is set when
-the entry opens a batch with markers. Each allocation writes its entry's flag,
-set for a marker entry and for a batch's first entry whose beat carries
-markers, clear otherwise. Markers held in ``mark_open_r`` set the flag of the
-open batch's first entry (``open_first_r``) when they arrive. The writes are
-made one cycle after the lookup to keep the compare off the 160 flag enables,
-and they still land a cycle before the batch can be read or bypassed.
+The drain must know whether a batch has markers as soon as it reads the
+batch's first entry (see Marker credits), and the batch queue is read far too
+late for that. So a third memory beside the rings, the flag memory, holds
+one bit per ring entry and is read together with the operand ring. The entry
+that opens a batch (a marker entry, or the first entry of a list) writes its
+flag when it is allocated, set if its beat carries markers. Markers held in
+``mark_open_r`` set the flag of the open batch's first entry
+(``open_first_r``) when they arrive. A beat either opens a batch or brings
+such markers, never both, so the memory needs one write port. Flags of the
+other entries are never written, and the drain ignores them. The writes are
+made one cycle after the lookup to keep the compare off them, and they still
+land a cycle before the batch can be read.
 
 For example, a batch touches slot 41 (entry 17, flag cleared) and slot 7
 (entry 18, flag cleared), and then a beat on slot 7 brings an enter marker.
 The marker goes into ``mark_open_r`` and sets the flag of entry 17, so the
-drain treats entry 17 as the one that sends the marker.
+drain knows from entry 17 that the batch needs a credit.
 
 Pipeline
 --------
@@ -181,18 +188,21 @@ Marker credits
 
 The queue manager keeps markers in a bank of two entries until every core
 has applied them, and pulses ``o_mark_free`` each time an entry retires. The
-drain holds one credit per free bank entry in ``credit_r``, two after reset.
-A batch with markers takes a credit when its first entry is read or bypassed,
-and ``i_mark_free`` gives one back. While ``credit_r`` is zero, a flagged
-entry at the read pointer is neither read nor bypassed, so it and every entry
-behind it wait. Entries ahead of it are already read and go on.
+drain holds one credit per free bank entry in ``credit_r``, two after reset,
+and ``i_mark_free`` gives one back. A batch with markers takes a credit when
+its first entry leaves the read register, that is when the entry's flag and
+first bit are both set, or when it is bypassed. While ``credit_r`` is zero,
+such an entry stays in the read register, no further read is issued and no
+job starts, so it and every entry behind it wait. The operand ring and the
+flag memory keep their outputs while they are not read, which holds the
+entry without a copy. Entries ahead of it have already left.
 
-The credit is taken at the read, not when the marker leaves the drain,
-because the marker needs another ``KERNEL_LATENCY`` cycles on the header
-timeline and one in the matcher before it reaches the bank. Taking it early
-means that markers on that path are always paid for. A returned credit is
-used from the next cycle, so that the bank's retire logic does not reach the
-read enable.
+The credit is taken in the drain, not when the marker reaches the queue
+manager, because the marker needs another ``KERNEL_LATENCY`` cycles on the
+header timeline and one in the matcher before it gets to the bank. Taking it
+early means that markers on that path are always paid for. A returned credit
+is used from the next cycle, so that the bank's retire logic does not reach
+the read enable.
 
 Markers can therefore leave in consecutive cycles, for example two marker
 entries read back to back. In ``remap_burst``, twelve marker entries behind a
@@ -212,8 +222,8 @@ result, in the cycle of the ring write (cycle 4 of the latency budget). The
 batch must close on a mapped beat on its only slot without splitting, so the
 shadow result is the slot's final state. The drain is idle when it has no
 ready entry, has no read data in this cycle and started no job in the
-previous cycle. A batch with markers is not bypassed without a credit, and
-its entry is read from the ring once a credit returns. The bypass moves both pointers past the entry and sends a
+previous cycle. A batch with markers (``p2_bypass_mark_r``) is not bypassed
+without a credit, and its entry is read from the ring once a credit returns. The bypass moves both pointers past the entry and sends a
 token like any other job, so the header side does not see the difference.
 
 Flow control
@@ -304,14 +314,10 @@ Registers
      - 0
      - Markers of the open batch
    * - ``p1_*``, ``p2_*``
-     - 35, 23
+     - 36, 24
      - valid bits 0
      - Ring write, ready pointer and bypass of the beat, aligned with
-       ``i_upd``, and the beat's marker flag writes
-   * - ``mark_first_r``
-     - 160 x 1
-     - none
-     - Ring entry opens a batch with markers
+       ``i_upd``, the flag write and whether a bypassed batch has markers
    * - ``ring_used_r``, ``desc_used_r``
      - 8 each
      - 0
@@ -354,11 +360,12 @@ batch, that reads only touch closed entries, that a bypass takes exactly the
 entry being closed, and that the header side's pointer matches the entry the
 token came from.
 
-For the markers, the drain checks that ``credit_r`` stays between zero and
-two, that no credit is taken at zero and none returned at two, and that a
-credit taken for a read or a bypass is followed by a marker at the output
-exactly when the header timeline brings it there, and every marker by such a
-credit. Independently of the credit logic, it counts the markers sent and
+For the markers, the coalescer checks that no beat needs two flag writes.
+The drain checks that ``credit_r`` stays between zero and two, that no
+credit is taken at zero and none returned at two, that a held entry issues
+no read and no bypass, and that a credit taken is followed by a marker at the
+output exactly ``KERNEL_LATENCY`` cycles later, and every marker is preceded
+by such a credit. Independently of the credit logic, it counts the markers sent and
 not yet freed, and checks that a marker never leaves while two are
 outstanding and that no free pulse arrives while none is. The cover
 properties ``c_marker_credit_stall`` (a flagged entry waits for a credit) and
@@ -369,12 +376,12 @@ Size and timing
 ---------------
 
 Synthesis of the unit alone on ASAP7 at the slow corner (``make synth`` with
-``SYNTH_TOP=tio_coalescer``) gives 5,657 standard cells (1,060 flops) beside
-21 register-file macros. The same run without the marker credits gave 4,723
-cells (888 flops), so the 160 marker flags with their write decoders and read
-multiplexer cost about 930 cells. An earlier run with a two-entry list gave
-1,522 cells, so the 64-entry list with its compare and write enables costs
-about 3,350 cells, some 52 per entry. The worst path runs from the beat
-through the list compare into the batch queue pointer and meets 2.56 ns with
-0.27 ns to spare by the synthesis estimate of the layout, with the block's
-input delay of 0.5 ns on the unit's ports.
+``SYNTH_TOP=tio_coalescer``) gives 4,804 standard cells (905 flops) beside
+23 register-file macros. The same run without the marker credits gave 4,723
+cells and 21 macros. With the flags in flops instead of the flag memory it
+gave 5,657 cells, which is why two macros hold 160 bits. An earlier run with
+a two-entry list gave 1,522 cells, so the 64-entry list with its compare and
+write enables costs about 3,350 cells, some 52 per entry. The worst path runs
+from the beat through the list compare into the batch queue pointer and meets
+2.56 ns with 0.30 ns to spare by the synthesis estimate of the layout, with
+the block's input delay of 0.5 ns on the unit's ports.

@@ -111,10 +111,12 @@ module tio_coalescer
   logic                                     p1_ready_valid_r;
   logic    [ RING_IDX_W-1:0]                p1_ready_ptr_r;
   logic                                     p1_bypass_ok_r;
-  logic                                     p1_alloc_r;
-  logic                                     p1_alloc_mark_r;
+  logic                                     p1_opens_r;
+  logic                                     p1_opens_mark_r;
   logic                                     p1_late_mark_r;
   logic    [ RING_IDX_W-1:0]                p1_open_first_r;
+  logic                                     p1_bypass_mark_r;
+  logic                                     p2_bypass_mark_r;
   logic                                     p2_valid_r;
   logic                                     p2_mapped_r;
   logic                                     p2_write_r;
@@ -126,10 +128,11 @@ module tio_coalescer
   logic                                     p2_bypass_ok_r;
 
   // Marker flags
-  logic                                     mark_first_r     [OPRING_DEPTH];
-  logic                                     alloc_mark;
+  logic                                     opens_batch;
   logic                                     late_mark;
-  logic                                     mark_due;
+  logic                                     flag_wen;
+  logic    [ RING_IDX_W-1:0]                flag_waddr;
+  logic                                     flag_rdata;
 
   // Memories
   logic                                     operand_ren;
@@ -335,46 +338,54 @@ module tio_coalescer
 
   // Marker flags
   //
-  // The drain must know before it reads an entry whether the entry opens a
-  // batch with markers, so that it can hold the batch until the queue
-  // manager's marker bank has room. Every allocation writes the entry's flag,
-  // and markers arriving once the batch has entries set the flag of its first
-  // entry. The writes are made a cycle late to keep the list lookup off the
-  // flag enables, and still land a cycle before the batch can be read.
-  assign alloc_mark = mark_entry || (ev_has_mark && new_slot && list_base == '0);
-  assign late_mark  = ev_has_mark && list_count_r != '0 && !split;
+  // The drain must not start a batch with markers while the queue manager's
+  // marker bank is full, and the batch queue is read far too late to tell it.
+  // So each ring entry that opens a batch gets a flag, read with the operand
+  // ring, that says whether the batch has markers. Markers that arrive once
+  // the batch has entries set the flag of its first entry. A beat either opens
+  // a batch or brings such markers, never both, so one write port is enough.
+  // The writes are made a cycle late to keep the list lookup off them, and
+  // still land a cycle before the batch can be read.
+  assign opens_batch = mark_entry || (new_slot && list_base == '0);
+  assign late_mark   = ev_has_mark && list_count_r != '0 && !split;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      p1_alloc_r     <= 1'b0;
-      p1_late_mark_r <= 1'b0;
+      p1_opens_r       <= 1'b0;
+      p1_late_mark_r   <= 1'b0;
+      p1_bypass_mark_r <= 1'b0;
+      p2_bypass_mark_r <= 1'b0;
     end else begin
-      p1_alloc_r     <= ring_alloc;
-      p1_late_mark_r <= late_mark;
+      p1_opens_r       <= opens_batch;
+      p1_late_mark_r   <= late_mark;
+      p1_bypass_mark_r <= bypass_ok && (mark_new.enter_valid || mark_new.leave_valid);
+      p2_bypass_mark_r <= p1_bypass_mark_r;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    p1_alloc_mark_r <= alloc_mark;
+    p1_opens_mark_r <= ev_has_mark;
     p1_open_first_r <= open_first_r;
   end
 
-  always_ff @(posedge i_clk) begin
-    if (p1_alloc_r) begin
-      mark_first_r[p1_idx_r] <= p1_alloc_mark_r;
-    end
-    if (p1_late_mark_r) begin
-      mark_first_r[p1_open_first_r] <= 1'b1;
-    end
-  end
+  assign flag_wen   = p1_opens_r || p1_late_mark_r;
+  assign flag_waddr = p1_late_mark_r ? p1_open_first_r : p1_idx_r;
 
-  // Indices past the ring's end read as clear
-  always_comb begin
-    mark_due = 1'b0;
-    for (int unsigned idx = 0; idx < OPRING_DEPTH; idx++) begin
-      mark_due |= mark_first_r[idx] && operand_raddr == RING_IDX_W'(idx);
-    end
-  end
+  // A 160 x 1 array in flops costs some 900 cells with its decoder and read
+  // multiplexer, so it is kept on macros even though it is small.
+  tio_ram_1r1w #(
+      .DEPTH    (OPRING_DEPTH),
+      .WIDTH    (1),
+      .USE_MACRO(1'b1)
+  ) u_mark_flags (
+      .i_clk  (i_clk),
+      .i_ren  (operand_ren && i_rst_n),
+      .i_raddr(operand_raddr),
+      .o_rdata(flag_rdata),
+      .i_wen  (flag_wen && i_rst_n),
+      .i_waddr(flag_waddr),
+      .i_wdata(p1_late_mark_r || p1_opens_mark_r)
+  );
 
   // Operand and header rings, batch seq queue. Their enables are held off in
   // reset because the enable registers hold anything until its first edge.
@@ -435,7 +446,8 @@ module tio_coalescer
       .i_hint_valid   (p2_write_r && !p2_job_r),
       .i_hint_idx     (p2_idx_r),
       .i_bypass_valid (p2_bypass_ok_r),
-      .i_mark_due     (mark_due),
+      .i_bypass_mark  (p2_bypass_mark_r),
+      .i_mark_rdata   (flag_rdata),
       .i_mark_free    (i_mark_free),
       .i_bypass_kset  (i_upd.ev.kset),
       .i_bypass_bid   (i_upd.bid),
@@ -511,6 +523,9 @@ module tio_coalescer
   a_one_mark_per_batch :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ev_has_mark && !mark_entry |-> !mark_open_r.enter_valid && !mark_open_r.leave_valid);
+
+  a_flag_one_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(opens_batch && late_mark));
 
   a_upd_aligned :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -24,7 +24,8 @@ module tio_coalescer_drain
   input  kset_t                         i_bypass_kset,
   input  side_levels_t                  i_bypass_bid,
   input  side_levels_t                  i_bypass_ask,
-  input  logic                          i_mark_due,
+  input  logic                          i_bypass_mark,
+  input  logic                          i_mark_rdata,
   input  logic                          i_mark_free,
   output logic                          o_operand_ren,
   output logic         [RING_IDX_W-1:0] o_operand_raddr,
@@ -69,7 +70,9 @@ module tio_coalescer_drain
 
   // Marker credits
   logic [MARK_CREDIT_W-1:0] credit_r;
+  logic mark_due;
   logic mark_hold;
+  logic bypass_hold;
   logic mark_spend;
 
   // Operand entry
@@ -110,10 +113,10 @@ module tio_coalescer_drain
   assign rd_ptr_inc = (rd_ptr_r == RING_IDX_W'(OPRING_DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
   assign pending = rd_ptr_r != ready_r;
   assign idle = !pending && !rd_data_valid_r && !job_prev_r;
-  assign bypass = i_bypass_valid && idle && !mark_hold;
+  assign bypass = i_bypass_valid && idle && !bypass_hold;
 
   // Jobs
-  assign o_job_valid = (rd_data_valid_r && op_job) || bypass;
+  assign o_job_valid = (rd_data_valid_r && op_job && !mark_hold) || bypass;
   assign o_job_kset = bypass ? i_bypass_kset : op_kset;
   assign o_job_bid = bypass ? i_bypass_bid : op_bid;
   assign o_job_ask = bypass ? i_bypass_ask : op_ask;
@@ -141,25 +144,31 @@ module tio_coalescer_drain
       if (issue || bypass) begin
         rd_ptr_r <= rd_ptr_inc;
       end
-      rd_data_valid_r <= issue;
+      rd_data_valid_r <= issue || mark_hold;
       job_prev_r      <= o_job_valid;
     end
   end
 
   always_ff @(posedge i_clk) begin
-    rd_hinted_r <= hint_match;
+    if (!mark_hold) begin
+      rd_hinted_r <= hint_match;
+    end
   end
 
   // Marker credits
   //
   // Each credit is a free entry of the queue manager's marker bank. A batch
-  // with markers takes one when its first entry is read or bypassed, which is
-  // earlier than its markers reach the bank, so markers on the header timeline
-  // and in the matcher are already paid for. Without a credit the entry and
-  // everything behind it wait. The returned credit is used from the next
-  // cycle on to keep the queue manager's retire logic off the read enables.
-  assign mark_hold  = i_mark_due && credit_r == '0;
-  assign mark_spend = i_mark_due && (issue || bypass);
+  // with markers takes one when its first entry leaves the read register or
+  // is bypassed, which is earlier than its markers reach the bank, so markers
+  // on the header timeline and in the matcher are already paid for. Without a
+  // credit the entry stays in the read register, whose memories hold their
+  // output while not read, and everything behind it waits. A returned credit
+  // is used from the next cycle on, to keep the queue manager's retire logic
+  // off the read enables.
+  assign mark_due    = rd_data_valid_r && op_first && i_mark_rdata;
+  assign mark_hold   = mark_due && credit_r == '0;
+  assign bypass_hold = i_bypass_mark && credit_r == '0;
+  assign mark_spend  = (mark_due && !mark_hold) || (bypass && i_bypass_mark);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -189,7 +198,7 @@ module tio_coalescer_drain
   end
 
   // Token for the header timeline
-  assign tok_valid = rd_data_valid_r || bypass;
+  assign tok_valid = (rd_data_valid_r && !mark_hold) || bypass;
   assign tok_job   = bypass || op_job;
   assign tok_first = bypass || op_first;
 
@@ -269,7 +278,9 @@ module tio_coalescer_drain
   logic [MARK_CREDIT_W-1:0] marks_out_r;
 
   always_ff @(posedge i_clk) begin
-    rd_idx_r  <= rd_ptr_r;
+    if (!mark_hold) begin
+      rd_idx_r <= rd_ptr_r;
+    end
     tok_idx_r <= {tok_idx_r[TOKEN_STAGES-2:0], bypass ? rd_ptr_r : rd_idx_r};
   end
 
@@ -326,23 +337,20 @@ module tio_coalescer_drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_mark_free |-> marks_out_r != '0);
 
   // The flag and the batch queue must agree on every batch with markers
-  a_mark_read_sent :
+  a_mark_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      issue && i_mark_due |-> ##(KERNEL_LATENCY + 1) o_mark_valid);
-
-  a_mark_bypass_sent :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      bypass && i_mark_due |-> ##KERNEL_LATENCY o_mark_valid);
+      mark_spend |-> ##KERNEL_LATENCY o_mark_valid);
 
   a_mark_paid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |-> $past(
-      issue && i_mark_due, KERNEL_LATENCY + 1
-  ) || $past(
-      bypass && i_mark_due, KERNEL_LATENCY
+      mark_spend, KERNEL_LATENCY
   ));
 
+  a_hold_no_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_hold |-> !issue && !bypass);
+
   c_marker_credit_stall :
-  cover property (@(posedge i_clk) disable iff (!i_rst_n) mark_hold && pending);
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mark_hold);
 
   c_marker_back_to_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid ##1 o_mark_valid);
