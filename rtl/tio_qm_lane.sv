@@ -1,16 +1,18 @@
-// One core's share of the queue manager, with its state memory, its ring of
+// One core's share of the queue manager, with its state memory, its queue of
 // pending slots and its staged record. A job reads its slot's row in the cycle
-// it arrives and commits in the next, and every cycle without a job arrival
-// reads the row of the ring head for staging or for counting a drop. A drop
-// writes nothing. A row that is pending but no longer owns its ring place reads
-// as dropped, which leaves the other write of each period to markers and
-// staging.
+// it arrives and commits in the next. Every cycle without a job arrival reads
+// the row of the queue head, for staging or to learn whether a drop took a
+// live record, and a live drop writes its row in the following cycle, so a
+// row's pending bit alone says whether the slot holds a live queue place. The
+// queue is a FIFO of slot numbers in a small memory that is only read ahead of
+// its head.
 module tio_qm_lane
   import tio_pkg::mask_t;
 #(
   parameter int unsigned NUM_SLOTS  = tio_pkg::NUM_SLOTS,
   parameter int unsigned RING_DEPTH = tio_pkg::RING_DEPTH,
   parameter int unsigned MARK_ITEMS = 4,
+  parameter bit          RING_MACRO = (RING_DEPTH >= 32),
   parameter int unsigned SLOT_BITS  = $clog2(NUM_SLOTS),
   parameter int unsigned POS_BITS   = $clog2(RING_DEPTH)
 ) (
@@ -69,6 +71,7 @@ module tio_qm_lane
 
   localparam int unsigned ROW_W = $bits(row_t);
 
+  // An enter marker and a drop leave the same row
   function automatic row_t marker_row(input logic enter);
     row_t row;
     row = '0;
@@ -88,8 +91,7 @@ module tio_qm_lane
   row_t                    ram_wrow;
   row_t                    ram_row;
 
-  // Ring
-  logic   [ SLOT_BITS-1:0] ring_r             [RING_DEPTH];
+  // Queue pointers and memory
   logic   [  POS_BITS-1:0] head_r;
   logic   [  POS_BITS-1:0] head_nxt;
   logic   [    POS_BITS:0] count_r;
@@ -97,7 +99,16 @@ module tio_qm_lane
   logic   [  POS_BITS-1:0] tail;
   logic                    ring_empty;
   logic                    ring_full;
-  logic   [ SLOT_BITS-1:0] head_slot;
+  logic                    ring_ren;
+  logic   [  POS_BITS-1:0] ring_raddr;
+  logic   [ SLOT_BITS-1:0] ring_rdata;
+
+  // Head slot, held ahead of the memory
+  logic   [ SLOT_BITS-1:0] head_slot_r;
+  logic   [ SLOT_BITS-1:0] next_slot;
+  logic                    next_written_r;
+  logic                    head_load;
+  logic                    head_from_job;
 
   // Staged record
   logic                    s0_valid_r;
@@ -107,25 +118,18 @@ module tio_qm_lane
   logic                    s0_resync_r;
   logic                    s0_discard;
 
-  // Other-side write of the last cycle, which the job read of that cycle missed
-  logic                    owr_valid_r;
-  logic   [ SLOT_BITS-1:0] owr_slot_r;
-  logic                    owr_mark_r;
-  logic                    owr_enter_r;
+  // Other-side write in the arrival cycle, which the job read missed
+  logic                    owr_hit_nxt;
+  logic                    owr_hit_r;
+  logic                    owr_ones_r;
   row_t                    owr_row;
 
   // Job view of its row
   logic   [ SLOT_BITS-1:0] dec_slot_r;
-  logic                    job_owr_hit;
   logic                    job_mark_hit;
   logic                    job_mark_enter;
   row_t                    job_row;
-  logic   [  POS_BITS-1:0] job_offset;
-  logic                    job_in_ring;
   logic                    job_live;
-  logic                    job_lost;
-  mask_t                   job_prev_mask;
-  logic                    job_prev_resync;
   mask_t                   job_new_mask;
 
   // Job decision
@@ -140,23 +144,24 @@ module tio_qm_lane
 
   // Head read and pops
   logic                    head_read;
+  logic                    head_is_job;
   logic                    stage_pop;
   logic                    drop_pop;
   logic                    pop;
+  logic                    pop_r;
   logic                    head_pop_r;
   logic                    head_drop_r;
-  logic                    head_is_job;
   logic                    head_is_job_r;
-  logic   [ SLOT_BITS-1:0] head_slot_r;
-  logic   [  POS_BITS-1:0] head_pos_r;
+  logic   [ SLOT_BITS-1:0] pop_slot_r;
 
-  // Head row, one cycle after its read
+  // Popped head row, one cycle after its read
   logic   [MARK_ITEMS-1:0] head_mark_match;
   logic                    head_mark_hit;
   logic                    head_mark_old_hit;
   logic                    head_own_place;
   logic                    stage_load;
   logic                    drop_live;
+  logic                    drop_write;
 
   // Marker writes
   logic                    mark_busy;
@@ -169,21 +174,19 @@ module tio_qm_lane
   logic                    drop_inc_r;
   logic                    conflation_inc_r;
 
-  // Ring pointers
-  assign tail        = head_r + count_r[POS_BITS-1:0];
-  assign ring_empty  = count_r == '0;
-  assign ring_full   = count_r == (POS_BITS + 1)'(RING_DEPTH);
-  assign head_slot   = ring_r[head_r];
+  // Queue pointers
+  assign tail       = head_r + count_r[POS_BITS-1:0];
+  assign ring_empty = count_r == '0;
+  assign ring_full  = count_r == (POS_BITS + 1)'(RING_DEPTH);
 
   // Job view of its row
   //
-  // The row was read in the arrival cycle. Only a staging clear or a marker
-  // can write in that cycle, so the missed write is rebuilt from its kind. A
-  // marker not yet written in this core wins over both because it is older
-  // than the job.
-  assign ram_row     = row_t'(ram_rdata);
-  assign owr_row     = owr_mark_r ? marker_row(owr_enter_r) : '0;
-  assign job_owr_hit = owr_valid_r && (owr_slot_r == dec_slot_r);
+  // The row was read in the arrival cycle, whose write can only be a staging
+  // clear, a drop or a marker. Those write a clear row or the all-ones resync
+  // row, so one bit rebuilds the missed write. A marker not yet written in
+  // this core wins over both because it is older than the job.
+  assign ram_row = row_t'(ram_rdata);
+  assign owr_row = marker_row(owr_ones_r);
 
   always_comb begin
     job_mark_hit   = 1'b0;
@@ -199,23 +202,15 @@ module tio_qm_lane
   always_comb begin
     if (job_mark_hit) begin
       job_row = marker_row(job_mark_enter);
-    end else if (job_owr_hit) begin
+    end else if (owr_hit_r) begin
       job_row = owr_row;
     end else begin
       job_row = ram_row;
     end
   end
 
-  // A pending row whose ring place has been taken by another slot or popped
-  // was dropped. The slot compare cannot alias, because a newer push of this
-  // slot would have rewritten the row.
-  assign job_offset = job_row.pos - head_r;
-  assign job_in_ring = ({1'b0, job_offset} < count_r) && (ring_r[job_row.pos] == dec_slot_r);
-  assign job_live = job_row.pending && job_in_ring;
-  assign job_lost = job_row.pending && !job_in_ring;
-  assign job_prev_mask = job_lost ? '1 : job_row.mask;
-  assign job_prev_resync = job_lost || job_row.resync;
-  assign job_new_mask = job_prev_mask | i_dec_mask;
+  assign job_live     = job_row.pending;
+  assign job_new_mask = job_row.mask | i_dec_mask;
 
   // Job decision
   assign s0_discard = s0_valid_r && !i_grant
@@ -225,7 +220,7 @@ module tio_qm_lane
       && (s0_slot_r == dec_slot_r);
   assign job_conflate = i_dec_valid && !staged_hit && job_live;
   assign job_fresh = i_dec_valid && !staged_hit && !job_live;
-  assign job_enqueue = job_fresh && i_dec_sub && (i_dec_hit || job_prev_resync);
+  assign job_enqueue = job_fresh && i_dec_sub && (i_dec_hit || job_row.resync);
   assign job_direct = job_enqueue && !s0_valid_r && ring_empty;
   assign job_push = job_enqueue && !job_direct;
   assign job_write = i_dec_valid && !staged_hit;
@@ -233,14 +228,14 @@ module tio_qm_lane
   always_comb begin
     job_wrow = '0;
     if (job_live) begin
-      job_wrow.mask      = job_row.mask | i_dec_mask;
+      job_wrow.mask      = job_new_mask;
       job_wrow.resync    = job_row.resync;
       job_wrow.conflated = 1'b1;
       job_wrow.pending   = 1'b1;
       job_wrow.pos       = job_row.pos;
     end else if (!job_direct) begin
       job_wrow.mask    = job_new_mask;
-      job_wrow.resync  = job_prev_resync;
+      job_wrow.resync  = job_row.resync;
       job_wrow.pending = job_push;
       job_wrow.pos     = job_push ? tail : '0;
     end
@@ -248,34 +243,63 @@ module tio_qm_lane
 
   // Head read and pops
   //
-  // The head row is read in every cycle without a job arrival. A staging pop
-  // comes before a job committing in the same cycle, so that job sees the
-  // freed place. It waits a cycle when that job is on the head slot, so the
-  // job folds into the row first. Pops also wait while a marker is
-  // unwritten here, which gives the marker the next free write. So no write
-  // overlaps a read whose row is used, except that of a job on the drop victim,
-  // and such a victim is always dead.
-  assign mark_busy = |i_mark_pend;
-  assign head_read = !i_init && !i_job_read && !ring_empty;
-  assign head_is_job = i_dec_valid && (dec_slot_r == head_slot);
-  assign stage_pop = head_read && (!s0_valid_r || i_grant) && !head_pop_r && !mark_busy
+  // A staging pop comes before a job committing in the same cycle, so that
+  // job sees the freed place, and waits a cycle when that job is on the head
+  // slot, so the job folds into the row first. Stagings also wait while a
+  // marker is unwritten here, which gives the marker the next free write, and
+  // never follow a pop directly, because the head is only prefetched one
+  // place ahead. A drop is a pop by a push into a full queue.
+  assign mark_busy   = |i_mark_pend;
+  assign head_read   = !i_init && !i_job_read && !ring_empty;
+  assign head_is_job = i_dec_valid && (dec_slot_r == head_slot_r);
+  assign stage_pop   = head_read && (!s0_valid_r || i_grant) && !pop_r && !mark_busy
       && !head_is_job;
-  assign drop_pop = job_push && ring_full && !stage_pop;
-  assign pop = stage_pop || drop_pop;
-  assign head_nxt = head_r + POS_BITS'(pop);
-  assign count_nxt = count_r + (POS_BITS + 1)'(job_push) - (POS_BITS + 1)'(pop);
+  assign drop_pop    = job_push && ring_full && !stage_pop;
+  assign pop         = stage_pop || drop_pop;
+  assign head_nxt    = head_r + POS_BITS'(pop);
+  assign count_nxt   = count_r + (POS_BITS + 1)'(job_push) - (POS_BITS + 1)'(pop);
 
-  // Head row
+  // Queue memory
+  //
+  // The memory reads the place after the head in every cycle that holds two
+  // or more slots, from the registered pointers. A push into that place is
+  // not read back in the next cycle, because the job register still holds
+  // the slot then. The read port never meets the write port, since the tail
+  // is the place after the head only when one slot is queued.
+  assign ring_ren   = count_r > (POS_BITS + 1)'(1);
+  assign ring_raddr = head_r + POS_BITS'(1);
+
+  tio_ram_1r1w #(
+    .DEPTH    (RING_DEPTH),
+    .WIDTH    (SLOT_BITS),
+    .USE_MACRO(RING_MACRO)
+  ) u_ring (
+    .i_clk  (i_clk),
+    .i_ren  (ring_ren),
+    .i_raddr(ring_raddr),
+    .o_rdata(ring_rdata),
+    .i_wen  (job_push),
+    .i_waddr(tail),
+    .i_wdata(dec_slot_r)
+  );
+
+  assign next_slot     = next_written_r ? dec_slot_r : ring_rdata;
+  assign head_from_job = (count_r <= (POS_BITS + 1)'(1)) || next_written_r;
+  assign head_load     = pop || (ring_empty && job_push);
+
+  // Popped head row
   //
   // A staging sees every marker that is not written yet, including one that
   // arrived in its pop cycle, which discards the record. A drop comes before
-  // that marker and is counted if the record was live. A marker on the slot
-  // makes the entry dead, so its contents are never needed.
+  // a marker of its own commit cycle, so only older markers make the victim
+  // dead, and a live victim with any marker pending is left to that marker's
+  // write. A victim on the committing job's slot is always dead, because a
+  // live one would have taken the job as a conflation.
   always_comb begin
     head_mark_hit     = 1'b0;
     head_mark_old_hit = 1'b0;
     for (int i = 0; i < MARK_ITEMS; i++) begin
-      head_mark_match[i] = i_mark_pend[i] && (i_mark_slot[i] == head_slot_r);
+      head_mark_match[i] = i_mark_pend[i] && (i_mark_slot[i] == pop_slot_r);
       if (head_mark_match[i]) begin
         head_mark_hit = 1'b1;
         if (!i_mark_fresh[i]) begin
@@ -285,9 +309,10 @@ module tio_qm_lane
     end
   end
 
-  assign head_own_place = ram_row.pending && (ram_row.pos == head_pos_r);
+  assign head_own_place = ram_row.pending && (POS_BITS'(ram_row.pos + 1'b1) == head_r);
   assign stage_load = head_pop_r && !head_mark_hit && head_own_place;
   assign drop_live = head_drop_r && !head_is_job_r && !head_mark_old_hit && head_own_place;
+  assign drop_write = drop_live && !head_mark_hit;
 
   // Marker writes, oldest first
   always_comb begin
@@ -304,7 +329,7 @@ module tio_qm_lane
     end
   end
 
-  assign mark_write = !i_init && !i_dec_valid && !stage_load && mark_busy;
+  assign mark_write = !i_init && !i_dec_valid && !stage_load && !drop_write && mark_busy;
 
   always_comb begin
     for (int i = 0; i < MARK_ITEMS; i++) begin
@@ -314,7 +339,7 @@ module tio_qm_lane
 
   // State memory ports
   assign ram_ren   = i_job_read || head_read;
-  assign ram_raddr = i_job_read ? i_job_read_slot : head_slot;
+  assign ram_raddr = i_job_read ? i_job_read_slot : head_slot_r;
 
   always_comb begin
     ram_wen   = 1'b1;
@@ -326,7 +351,10 @@ module tio_qm_lane
       ram_waddr = dec_slot_r;
       ram_wrow  = job_wrow;
     end else if (stage_load) begin
-      ram_waddr = head_slot_r;
+      ram_waddr = pop_slot_r;
+    end else if (drop_write) begin
+      ram_waddr = pop_slot_r;
+      ram_wrow  = marker_row(1'b1);
     end else if (mark_write) begin
       ram_waddr = mark_write_slot;
       ram_wrow  = marker_row(mark_write_enter);
@@ -348,23 +376,34 @@ module tio_qm_lane
     .i_wdata(ram_wrow)
   );
 
+  // A job never arrives in a commit cycle, so the write of its arrival cycle
+  // is a staging clear, a drop or a marker. The slot compares are made per
+  // source to keep them off the write select.
+  assign owr_hit_nxt = i_job_read
+      && (((stage_load || drop_write) && (pop_slot_r == i_job_read_slot))
+      || (mark_write && (mark_write_slot == i_job_read_slot)));
+
   // Control
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r             <= '0;
-      count_r            <= '0;
-      s0_valid_r         <= 1'b0;
-      head_pop_r         <= 1'b0;
-      head_drop_r        <= 1'b0;
-      owr_valid_r        <= 1'b0;
-      drop_inc_r         <= 1'b0;
-      conflation_inc_r   <= 1'b0;
+      head_r           <= '0;
+      count_r          <= '0;
+      next_written_r   <= 1'b0;
+      s0_valid_r       <= 1'b0;
+      pop_r            <= 1'b0;
+      head_pop_r       <= 1'b0;
+      head_drop_r      <= 1'b0;
+      owr_hit_r        <= 1'b0;
+      drop_inc_r       <= 1'b0;
+      conflation_inc_r <= 1'b0;
     end else begin
       head_r           <= head_nxt;
       count_r          <= count_nxt;
+      next_written_r   <= job_push && (count_r == (POS_BITS + 1)'(1));
+      pop_r            <= pop;
       head_pop_r       <= stage_pop;
       head_drop_r      <= drop_pop;
-      owr_valid_r      <= !i_init && !job_write && (stage_load || mark_write);
+      owr_hit_r        <= owr_hit_nxt;
       drop_inc_r       <= drop_live;
       conflation_inc_r <= staged_hit || job_conflate;
 
@@ -376,17 +415,17 @@ module tio_qm_lane
     end
   end
 
-  // Ring places, not reset
+  // Head slot, not reset
   always_ff @(posedge i_clk) begin
-    if (job_push) begin
-      ring_r[tail] <= dec_slot_r;
+    if (head_load) begin
+      head_slot_r <= head_from_job ? dec_slot_r : next_slot;
     end
   end
 
   // Staged record contents, not reset
   always_ff @(posedge i_clk) begin
     if (stage_load) begin
-      s0_slot_r      <= head_slot_r;
+      s0_slot_r      <= pop_slot_r;
       s0_mask_r      <= ram_row.mask;
       s0_conflated_r <= ram_row.conflated;
       s0_resync_r    <= ram_row.resync;
@@ -394,7 +433,7 @@ module tio_qm_lane
       s0_slot_r      <= dec_slot_r;
       s0_mask_r      <= job_new_mask;
       s0_conflated_r <= 1'b0;
-      s0_resync_r    <= job_prev_resync;
+      s0_resync_r    <= job_row.resync;
     end else if (staged_hit) begin
       s0_mask_r      <= s0_mask_r | i_dec_mask;
       s0_conflated_r <= 1'b1;
@@ -409,14 +448,11 @@ module tio_qm_lane
     end
   end
 
-  // Head read and write trail, not reset
+  // Pop and write trail, not reset
   always_ff @(posedge i_clk) begin
-    head_slot_r   <= head_slot;
-    head_pos_r    <= head_r;
+    pop_slot_r    <= head_slot_r;
     head_is_job_r <= head_is_job;
-    owr_slot_r    <= ram_waddr;
-    owr_mark_r    <= !stage_load;
-    owr_enter_r   <= mark_write_enter;
+    owr_ones_r    <= drop_write || (mark_write && mark_write_enter);
   end
 
   // Outputs
@@ -434,6 +470,31 @@ module tio_qm_lane
     a_ring_power_of_two : assert (RING_DEPTH == (1 << POS_BITS));
   end
 
+  // Reference copy of the queue
+  logic [SLOT_BITS-1:0] ref_ring_r[RING_DEPTH];
+  logic [ POS_BITS-1:0] ref_offset;
+
+  always_ff @(posedge i_clk) begin
+    if (job_push) begin
+      ref_ring_r[tail] <= dec_slot_r;
+    end
+  end
+
+  assign ref_offset = job_row.pos - head_r;
+
+  a_pending_owns_place :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid && job_row.pending |->
+      ({1'b0, ref_offset} < count_r) && (ref_ring_r[job_row.pos] == dec_slot_r));
+
+  a_head_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !ring_empty |-> head_slot_r == ref_ring_r[head_r]);
+
+  a_next_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pop && !head_from_job |-> next_slot == ref_ring_r[ring_raddr]);
+
   a_clear_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_dec_valid && !job_row.pending |-> !job_row.conflated);
@@ -443,6 +504,9 @@ module tio_qm_lane
 
   a_push_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) job_push && ring_full |-> pop);
+
+  a_pop_spacing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |=> !pop);
 
   a_grant_staged :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> s0_valid_r);
@@ -458,8 +522,12 @@ module tio_qm_lane
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (head_pop_r || head_drop_r) |-> !i_dec_valid);
 
-  a_restage_rate :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) stage_pop |=> !stage_pop);
+  a_drop_write_port :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_write |-> !i_init && !i_dec_valid && !head_pop_r);
+
+  a_drop_victim_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) drop_pop |-> head_read);
 
   a_job_not_after_job :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_job_read |-> !i_dec_valid);
@@ -467,6 +535,27 @@ module tio_qm_lane
   a_direct_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     job_direct |-> !head_pop_r && !stage_pop);
+
+  // Cover points
+  c_conflate_on_dequeue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_dec_valid && i_grant && (s0_slot_r == dec_slot_r));
+
+  c_drop_with_enqueue :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) job_push && drop_pop ##1 drop_write);
+
+  c_drop_write_bypass :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    drop_write && i_job_read && (i_job_read_slot == pop_slot_r));
+
+  c_ring_full_push :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) job_push && ring_full);
+
+  c_direct_load :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) job_direct);
+
+  c_dead_place_at_head :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) head_drop_r && !drop_live);
 `endif
 
 endmodule

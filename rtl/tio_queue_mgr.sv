@@ -1,9 +1,10 @@
 // Queue manager: per-core conflating, drop-oldest queues of slots, the shared
 // record store and the subscription memory. Each job reads its slot in every
-// core lane when it arrives and commits the next cycle, together with its
-// record store entry, so a grant sees either all or none of a job. Remap
-// markers wait in a small bank until every core has written them, and until
-// then they override any read of their slot.
+// core lane when it arrives and commits the next cycle, and its record store
+// entry follows one cycle later, so a grant sees either all or none of a job.
+// Remap markers wait in a bank of two until every core has written them, and
+// until then they override any read of their slot. The sender keeps one credit
+// per bank entry and gets it back with o_mark_free.
 module tio_queue_mgr
   import tio_pkg::INIT_ADDR_W, tio_pkg::NUM_OUTPUTS, tio_pkg::job_t, tio_pkg::marker_t;
   import tio_pkg::jsel_t, tio_pkg::slot_t, tio_pkg::core_t, tio_pkg::record_t;
@@ -21,7 +22,8 @@ module tio_queue_mgr
   input logic                   i_init,
   input logic [INIT_ADDR_W-1:0] i_init_addr,
 
-  // Jobs and markers from the matcher
+  // Jobs and markers from the matcher. A marker needs a free bank entry,
+  // which the sender counts from o_mark_free.
   input logic                    i_job_valid,
   input job_t                    i_job,
   input logic    [NUM_CORES-1:0] i_hit,
@@ -431,10 +433,6 @@ module tio_queue_mgr
   a_no_job_in_sweep :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init |-> !i_job_valid);
 
-  a_mark_spacing :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_mark_valid |=> !i_mark_valid ##1 !i_mark_valid ##1 !i_mark_valid);
-
   a_mark_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_in |-> mark_placed);
 
@@ -461,6 +459,23 @@ module tio_queue_mgr
   a_mark_pend_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !mark_valid_r[0] |-> (mark_pend_r[ITEM_LEAVE] == '0) && (mark_pend_r[ITEM_ENTER] == '0));
+
+  a_mark_free_pulse :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_free |-> mark_valid_r[0]);
+
+  a_mark_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    mark_valid_r[MARK_DEPTH-1] |-> mark_valid_r[0]);
+
+  // Cover points
+  c_marker_back_to_back :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) mark_in ##1 mark_in);
+
+  c_marker_and_job_same_slot :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_job_valid && i_mark_valid
+      && ((i_mark.enter_valid && (i_mark.enter_slot == i_job.hdr.slot))
+      || (i_mark.leave_valid && (i_mark.leave_slot == i_job.hdr.slot))));
 `endif
 
 endmodule
