@@ -83,96 +83,96 @@ module tio_qm_lane
   endfunction
 
   // State memory
-  logic                    ram_ren;
-  logic   [ SLOT_BITS-1:0] ram_raddr;
-  logic   [     ROW_W-1:0] ram_rdata;
-  logic                    ram_wen;
-  logic   [ SLOT_BITS-1:0] ram_waddr;
-  row_t                    ram_wrow;
-  row_t                    ram_row;
+  logic                   ram_ren;
+  logic  [ SLOT_BITS-1:0] ram_raddr;
+  logic  [     ROW_W-1:0] ram_rdata;
+  logic                   ram_wen;
+  logic  [ SLOT_BITS-1:0] ram_waddr;
+  row_t                   ram_wrow;
+  row_t                   ram_row;
 
   // Queue pointers and memory
-  logic   [  POS_BITS-1:0] head_r;
-  logic   [  POS_BITS-1:0] head_nxt;
-  logic   [    POS_BITS:0] count_r;
-  logic   [    POS_BITS:0] count_nxt;
-  logic   [  POS_BITS-1:0] tail;
-  logic                    ring_empty;
-  logic                    ring_full;
-  logic                    ring_ren;
-  logic   [  POS_BITS-1:0] ring_raddr;
-  logic   [ SLOT_BITS-1:0] ring_rdata;
+  logic  [  POS_BITS-1:0] head_r;
+  logic  [  POS_BITS-1:0] head_nxt;
+  logic  [    POS_BITS:0] count_r;
+  logic  [    POS_BITS:0] count_nxt;
+  logic  [  POS_BITS-1:0] tail;
+  logic                   ring_empty;
+  logic                   ring_full;
+  logic                   ring_ren;
+  logic  [  POS_BITS-1:0] ring_raddr;
+  logic  [ SLOT_BITS-1:0] ring_rdata;
 
   // Head slot, held ahead of the memory
-  logic   [ SLOT_BITS-1:0] head_slot_r;
-  logic   [ SLOT_BITS-1:0] next_slot;
-  logic                    next_written_r;
-  logic                    head_load;
-  logic                    head_from_job;
+  logic  [ SLOT_BITS-1:0] head_slot_r;
+  logic  [ SLOT_BITS-1:0] next_slot;
+  logic                   next_written_r;
+  logic                   head_load;
+  logic                   head_from_job;
 
   // Staged record
-  logic                    s0_valid_r;
-  logic   [ SLOT_BITS-1:0] s0_slot_r;
-  mask_t                   s0_mask_r;
-  logic                    s0_conflated_r;
-  logic                    s0_resync_r;
-  logic                    s0_discard;
+  logic                   s0_valid_r;
+  logic  [ SLOT_BITS-1:0] s0_slot_r;
+  mask_t                  s0_mask_r;
+  logic                   s0_conflated_r;
+  logic                   s0_resync_r;
+  logic                   s0_discard;
 
   // Other-side write in the arrival cycle, which the job read missed
-  logic                    owr_hit_nxt;
-  logic                    owr_hit_r;
-  logic                    owr_ones_r;
-  row_t                    owr_row;
+  logic                   owr_hit_nxt;
+  logic                   owr_hit_r;
+  logic                   owr_ones_r;
+  row_t                   owr_row;
 
   // Job view of its row
-  logic   [ SLOT_BITS-1:0] dec_slot_r;
-  logic                    job_mark_hit;
-  logic                    job_mark_enter;
-  row_t                    job_row;
-  logic                    job_live;
-  mask_t                   job_new_mask;
+  logic  [ SLOT_BITS-1:0] dec_slot_r;
+  logic                   job_mark_hit;
+  logic                   job_mark_enter;
+  row_t                   job_row;
+  logic                   job_live;
+  mask_t                  job_new_mask;
 
   // Job decision
-  logic                    staged_hit;
-  logic                    job_conflate;
-  logic                    job_fresh;
-  logic                    job_enqueue;
-  logic                    job_direct;
-  logic                    job_push;
-  logic                    job_write;
-  row_t                    job_wrow;
+  logic                   staged_hit;
+  logic                   job_conflate;
+  logic                   job_fresh;
+  logic                   job_enqueue;
+  logic                   job_direct;
+  logic                   job_push;
+  logic                   job_write;
+  row_t                   job_wrow;
 
   // Head read and pops
-  logic                    head_read;
-  logic                    head_is_job;
-  logic                    stage_pop;
-  logic                    drop_pop;
-  logic                    pop;
-  logic                    pop_r;
-  logic                    head_pop_r;
-  logic                    head_drop_r;
-  logic                    head_is_job_r;
-  logic   [ SLOT_BITS-1:0] pop_slot_r;
+  logic                   head_read;
+  logic                   head_is_job;
+  logic                   stage_pop;
+  logic                   drop_pop;
+  logic                   pop;
+  logic                   pop_r;
+  logic                   head_pop_r;
+  logic                   head_drop_r;
+  logic                   head_is_job_r;
+  logic  [ SLOT_BITS-1:0] pop_slot_r;
 
   // Popped head row, one cycle after its read
-  logic   [MARK_ITEMS-1:0] head_mark_match;
-  logic                    head_mark_hit;
-  logic                    head_mark_old_hit;
-  logic                    head_own_place;
-  logic                    stage_load;
-  logic                    drop_live;
-  logic                    drop_write;
+  logic  [MARK_ITEMS-1:0] head_mark_match;
+  logic                   head_mark_hit;
+  logic                   head_mark_old_hit;
+  logic                   head_own_place;
+  logic                   stage_load;
+  logic                   drop_live;
+  logic                   drop_write;
 
   // Marker writes
-  logic                    mark_busy;
-  logic                    mark_write;
-  logic   [MARK_ITEMS-1:0] mark_write_item;
-  logic   [ SLOT_BITS-1:0] mark_write_slot;
-  logic                    mark_write_enter;
+  logic                   mark_busy;
+  logic                   mark_write;
+  logic  [MARK_ITEMS-1:0] mark_write_item;
+  logic  [ SLOT_BITS-1:0] mark_write_slot;
+  logic                   mark_write_enter;
 
   // Counter events
-  logic                    drop_inc_r;
-  logic                    conflation_inc_r;
+  logic                   drop_inc_r;
+  logic                   conflation_inc_r;
 
   // Queue pointers
   assign tail       = head_r + count_r[POS_BITS-1:0];
@@ -185,8 +185,8 @@ module tio_qm_lane
   // clear, a drop or a marker. Those write a clear row or the all-ones resync
   // row, so one bit rebuilds the missed write. A marker not yet written in
   // this core wins over both because it is older than the job.
-  assign ram_row = row_t'(ram_rdata);
-  assign owr_row = marker_row(owr_ones_r);
+  assign ram_row    = row_t'(ram_rdata);
+  assign owr_row    = marker_row(owr_ones_r);
 
   always_comb begin
     job_mark_hit   = 1'b0;
@@ -209,7 +209,7 @@ module tio_qm_lane
     end
   end
 
-  assign job_live     = job_row.pending;
+  assign job_live = job_row.pending;
   assign job_new_mask = job_row.mask | i_dec_mask;
 
   // Job decision
@@ -245,19 +245,22 @@ module tio_qm_lane
   //
   // A staging pop comes before a job committing in the same cycle, so that
   // job sees the freed place, and waits a cycle when that job is on the head
-  // slot, so the job folds into the row first. Stagings also wait while a
-  // marker is unwritten here, which gives the marker the next free write, and
-  // never follow a pop directly, because the head is only prefetched one
-  // place ahead. A drop is a pop by a push into a full queue.
-  assign mark_busy   = |i_mark_pend;
-  assign head_read   = !i_init && !i_job_read && !ring_empty;
+  // slot, so the job folds into the row first. Outside commit cycles a
+  // staging also waits while a marker is unwritten here, because the marker
+  // takes that cycle's write. Markers may come in consecutive cycles, so a
+  // wait in commit cycles as well could hold stagings for as long as markers
+  // keep coming. Stagings never follow a pop directly, because the head is
+  // only prefetched one place ahead. A drop is a pop by a push into a full
+  // queue.
+  assign mark_busy = |i_mark_pend;
+  assign head_read = !i_init && !i_job_read && !ring_empty;
   assign head_is_job = i_dec_valid && (dec_slot_r == head_slot_r);
-  assign stage_pop   = head_read && (!s0_valid_r || i_grant) && !pop_r && !mark_busy
-      && !head_is_job;
-  assign drop_pop    = job_push && ring_full && !stage_pop;
-  assign pop         = stage_pop || drop_pop;
-  assign head_nxt    = head_r + POS_BITS'(pop);
-  assign count_nxt   = count_r + (POS_BITS + 1)'(job_push) - (POS_BITS + 1)'(pop);
+  assign stage_pop   = head_read && (!s0_valid_r || i_grant) && !pop_r && !head_is_job
+      && !(mark_busy && !i_dec_valid);
+  assign drop_pop = job_push && ring_full && !stage_pop;
+  assign pop = stage_pop || drop_pop;
+  assign head_nxt = head_r + POS_BITS'(pop);
+  assign count_nxt = count_r + (POS_BITS + 1)'(job_push) - (POS_BITS + 1)'(pop);
 
   // Queue memory
   //
@@ -266,7 +269,7 @@ module tio_qm_lane
   // not read back in the next cycle, because the job register still holds
   // the slot then. The read port never meets the write port, since the tail
   // is the place after the head only when one slot is queued.
-  assign ring_ren   = count_r > (POS_BITS + 1)'(1);
+  assign ring_ren = count_r > (POS_BITS + 1)'(1);
   assign ring_raddr = head_r + POS_BITS'(1);
 
   tio_ram_1r1w #(
@@ -471,7 +474,7 @@ module tio_qm_lane
   end
 
   // Reference copy of the queue
-  logic [SLOT_BITS-1:0] ref_ring_r[RING_DEPTH];
+  logic [SLOT_BITS-1:0] ref_ring_r [RING_DEPTH];
   logic [ POS_BITS-1:0] ref_offset;
 
   always_ff @(posedge i_clk) begin
