@@ -11,7 +11,9 @@ module tb_queue_mgr;
   localparam int unsigned MIN_CHECKED = 3000;
   localparam int unsigned STAGE_BOUND = 200;
   localparam int unsigned SUB_BOUND = 3;
-  localparam int unsigned MARK_GAP = 4;
+  localparam int unsigned MARK_CREDITS = 2;
+  localparam int unsigned LAND_BOUND = 5;
+  localparam int unsigned HOLD_JOBS = 40;
   localparam int unsigned FIRST_INSTR = 100;
 
   // Grant modes of the stand-in arbiter
@@ -88,43 +90,46 @@ module tb_queue_mgr;
 
   // Cycle history, indexed by cycle modulo HIST
   int                                cyc;
-  job_rec_t                          job_at               [     HIST];
-  bit                                mark_at_valid        [     HIST];
-  marker_t                           mark_at              [     HIST];
-  bit                                grant_at_valid       [     HIST];
-  int                                grant_at_core        [     HIST];
-  jsel_t                             grant_at_jsel        [     HIST];
-  cores_t                            staged_at            [     HIST];
-  bit                                rec_at_valid         [     HIST];
-  record_t                           rec_at               [     HIST];
+  job_rec_t                          job_at                [     HIST];
+  bit                                mark_at_valid         [     HIST];
+  marker_t                           mark_at               [     HIST];
+  bit                                grant_at_valid        [     HIST];
+  int                                grant_at_core         [     HIST];
+  jsel_t                             grant_at_jsel         [     HIST];
+  cores_t                            staged_at             [     HIST];
+  bit                                rec_at_valid          [     HIST];
+  record_t                           rec_at                [     HIST];
 
   // Model
-  state_t                            st                   [NUM_CORES] [NUM_SLOTS];
-  place_t                            places               [NUM_CORES] [        $];
-  int                                staged_slot_m        [NUM_CORES];
-  bit                                expect_direct        [NUM_CORES];
-  int                                waiting              [NUM_CORES];
-  instr_t                            slot_instr_m         [NUM_SLOTS];
-  seq_t                              slot_seq_m           [NUM_SLOTS];
-  diffs_t                            slot_d_m             [NUM_SLOTS];
-  longint unsigned                   drops_m              [NUM_CORES];
-  longint unsigned                   conflations_m        [NUM_CORES];
-  mask_t                             changed              [NUM_CORES] [NUM_SLOTS];
-  seq_t                              last_seq             [NUM_CORES] [int];
+  state_t                            st                    [NUM_CORES] [NUM_SLOTS];
+  place_t                            places                [NUM_CORES] [        $];
+  int                                staged_slot_m         [NUM_CORES];
+  bit                                expect_direct         [NUM_CORES];
+  int                                waiting               [NUM_CORES];
+  instr_t                            slot_instr_m          [NUM_SLOTS];
+  seq_t                              slot_seq_m            [NUM_SLOTS];
+  diffs_t                            slot_d_m              [NUM_SLOTS];
+  longint unsigned                   drops_m               [NUM_CORES];
+  longint unsigned                   conflations_m         [NUM_CORES];
+  mask_t                             changed               [NUM_CORES] [NUM_SLOTS];
+  seq_t                              last_seq              [NUM_CORES] [int];
   bit                                model_on;
   int                                model_start;
 
   // Stimulus state
-  instr_t                            slot_instr           [NUM_SLOTS];
-  bit                                slot_mapped          [NUM_SLOTS];
-  cores_t                            tb_sub               [NUM_SLOTS];
-  int unsigned                       grant_mode           [NUM_CORES];
+  instr_t                            slot_instr            [NUM_SLOTS];
+  bit                                slot_mapped           [NUM_SLOTS];
+  cores_t                            tb_sub                [NUM_SLOTS];
+  int unsigned                       grant_mode            [NUM_CORES];
   bit                                auto_grant;
   seq_t                              next_seq;
   instr_t                            next_instr;
   int                                last_job_cyc;
   int                                last_mark_cyc;
-  sub_op_t                           sub_queue            [        $];
+  int unsigned                       mark_sent;
+  int unsigned                       mark_freed;
+  int                                last_free_cyc;
+  sub_op_t                           sub_queue             [        $];
   sub_op_t                           sub_active;
   bit                                sub_busy;
   int                                sub_start;
@@ -144,35 +149,39 @@ module tb_queue_mgr;
   int unsigned                       cov_hidden_delivered;
   int unsigned                       cov_sub_under_drops;
   int unsigned                       cov_mark_override;
-  int unsigned                       cov_latency          [        2];
+  int unsigned                       cov_latency           [        2];
   int unsigned                       cov_reset_full;
   int unsigned                       cov_sub_in_sweep;
+  int unsigned                       cov_drop_bypass;
+  int unsigned                       cov_mark_back_to_back;
+  int unsigned                       cov_mark_behind_drops;
+  int unsigned                       cov_reset_all_full;
 
   tio_queue_mgr dut (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_init            (init),
-    .i_init_addr       (init_addr),
-    .i_job_valid       (job_valid),
-    .i_job             (job),
-    .i_hit             (hit),
-    .i_mark_valid      (mark_valid),
-    .i_mark            (mark),
-    .i_jsel            (jsel),
-    .i_sub_req         (sub_req),
-    .i_sub_write       (sub_write),
-    .i_sub_slot        (sub_slot),
-    .i_sub_wdata       (sub_wdata),
-    .o_sub_ack         (sub_ack),
-    .o_sub_rdata       (sub_rdata),
-    .o_staged          (staged),
-    .i_grant_valid     (grant_valid),
-    .i_grant_core      (grant_core),
-    .o_rec_valid       (rec_valid),
-    .o_rec             (rec),
-    .o_mark_free       (mark_free),
-    .o_drop_inc        (drop_inc),
-    .o_conflation_inc  (conflation_inc)
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_init          (init),
+    .i_init_addr     (init_addr),
+    .i_job_valid     (job_valid),
+    .i_job           (job),
+    .i_hit           (hit),
+    .i_mark_valid    (mark_valid),
+    .i_mark          (mark),
+    .i_jsel          (jsel),
+    .i_sub_req       (sub_req),
+    .i_sub_write     (sub_write),
+    .i_sub_slot      (sub_slot),
+    .i_sub_wdata     (sub_wdata),
+    .o_sub_ack       (sub_ack),
+    .o_sub_rdata     (sub_rdata),
+    .o_staged        (staged),
+    .i_grant_valid   (grant_valid),
+    .i_grant_core    (grant_core),
+    .o_rec_valid     (rec_valid),
+    .o_rec           (rec),
+    .o_mark_free     (mark_free),
+    .o_drop_inc      (drop_inc),
+    .o_conflation_inc(conflation_inc)
   );
 
   // Counters of the register unit, rebuilt from the events
@@ -184,6 +193,17 @@ module tb_queue_mgr;
       for (int c = 0; c < NUM_CORES; c++) begin
         drop_count[c]       <= drop_count[c] + count_t'(drop_inc[c]);
         conflation_count[c] <= conflation_count[c] + count_t'(conflation_inc[c]);
+      end
+    end
+  end
+
+  // Marker credits come back with o_mark_free
+  always @(posedge clk) begin
+    if (rst_n && mark_free) begin
+      mark_freed++;
+      last_free_cyc = cyc;
+      if (mark_freed > mark_sent) begin
+        error("marker bank entry freed without a marker");
       end
     end
   end
@@ -205,6 +225,10 @@ module tb_queue_mgr;
         end
         if (dut.g_lane[c].u_lane.i_dec_valid && dut.g_lane[c].u_lane.job_mark_hit) begin
           cov_mark_override++;
+        end
+        if (dut.g_lane[c].u_lane.drop_write && dut.g_lane[c].u_lane.i_job_read
+            && dut.g_lane[c].u_lane.i_job_read_slot == dut.g_lane[c].u_lane.pop_slot_r) begin
+          cov_drop_bypass++;
         end
       end
     end
@@ -592,6 +616,9 @@ module tb_queue_mgr;
     mark_at_valid[(cyc+1)%HIST] = mark_valid;
     mark_at[(cyc+1)%HIST] = mark;
     if (mark_valid) begin
+      if (last_mark_cyc == cyc - 1) begin
+        cov_mark_back_to_back++;
+      end
       last_mark_cyc = cyc;
     end
     @(posedge clk);
@@ -637,8 +664,16 @@ module tb_queue_mgr;
     step();
   endtask
 
+  function automatic int mark_credits();
+    return int'(MARK_CREDITS) - int'(mark_sent - mark_freed);
+  endfunction
+
   // Enter and leave markers, with the mapping the jobs use
   function automatic void set_mark(input int enter_slot, input int leave_slot);
+    if (mark_credits() <= 0) begin
+      error("marker sent without a credit");
+    end
+    mark_sent++;
     mark_valid = 1'b1;
     mark = '0;
     if (enter_slot >= 0) begin
@@ -658,6 +693,12 @@ module tb_queue_mgr;
       slot_mapped[leave_slot] = 0;
     end
   endfunction
+
+  task automatic wait_credit();
+    while (mark_credits() <= 0) begin
+      step();
+    end
+  endtask
 
   task automatic sub_access(input bit write, input int s, input cores_t data);
     sub_queue.push_back('{write: write, slot: s, data: data});
@@ -721,8 +762,10 @@ module tb_queue_mgr;
     sub_queue.delete();
     sub_busy = 0;
     idle(3);
+    mark_sent = 0;
+    mark_freed = 0;
     rst_n = 1'b1;
-    init  = 1'b1;
+    init = 1'b1;
     for (int s = 0; s < NUM_SLOTS; s++) begin
       tb_sub[s] = '0;
     end
@@ -840,13 +883,13 @@ module tb_queue_mgr;
     subscribe(s, 8'h04);
     grant_mode[2] = MODE_HELD;
     send_job(s, 32'h3, 8'h04);
-    idle(MARK_GAP);
+    wait_credit();
     // Enter marker and the new instrument's first job in one cycle
     set_mark(s, -1);
     set_job(s, 32'h4, 8'h00);
     step();
     step();
-    idle(MARK_GAP);
+    idle(4);
     grant_mode[2] = MODE_FAST;
     drain();
   endtask
@@ -863,12 +906,13 @@ module tb_queue_mgr;
       send_job(s, 32'h1, 8'h08);
     end
     // Remap slot 130 while it waits in the middle of a full queue, then queue it again
+    wait_credit();
     set_mark(-1, 130);
     step();
-    idle(MARK_GAP);
+    wait_credit();
     set_mark(130, -1);
     step();
-    idle(MARK_GAP);
+    idle(4);
     send_job(130, 32'h2, 8'h08);
     for (int s = 153; s < 170; s++) begin
       send_job(s, 32'h4, 8'h08);
@@ -936,18 +980,20 @@ module tb_queue_mgr;
     end
     // The marker shares its cycle with a job that drops, and the new
     // instrument's first job follows two cycles later.
+    wait_credit();
     set_mark(280, 290);
     set_job(303, 32'h2, 8'h40);
     step();
     step();
     send_job(280, 32'h4, 8'h00);
     send_job(304, 32'h8, 8'h40);
-    idle(MARK_GAP);
+    idle(4);
     grant_mode[6] = MODE_FAST;
     drain();
   endtask
 
-  // Markers as close as allowed while every core restages at full rate
+  // Markers whenever a credit is free, so often back to back, while every
+  // core restages at full rate
   task automatic case_mark_burst();
     for (int c = 0; c < NUM_CORES; c++) begin
       grant_mode[c] = MODE_FAST;
@@ -960,16 +1006,145 @@ module tb_queue_mgr;
           set_job(s, 32'(1) << urange(0, 31), 8'hff);
         end
       end
-      if (n % MARK_GAP == 0) begin
-        int s;
-        s = urange(0, POOL - 1);
-        if (n % (2 * MARK_GAP) == 0 && slot_mapped[s]) begin
-          set_mark(urange(0, POOL - 1), s);
+      if (mark_credits() > 0 && chance(70)) begin
+        int enter_slot;
+        int leave_slot;
+        enter_slot = urange(0, POOL - 1);
+        leave_slot = urange(0, POOL - 1);
+        if (chance(50) && slot_mapped[leave_slot] && leave_slot != enter_slot) begin
+          set_mark(enter_slot, leave_slot);
         end else begin
-          set_mark(s, -1);
+          set_mark(enter_slot, -1);
         end
       end
       step();
+    end
+    drain();
+  endtask
+
+  // A drop, then a job on the dropped slot that arrives in the cycle of the
+  // drop's row write
+  task automatic case_drop_then_victim();
+    grant_mode[1] = MODE_HELD;
+    for (int s = 330; s < 366; s++) begin
+      slot_instr[s] = next_instr++;
+      sub_access(1'b1, s, 8'h02);
+    end
+    sub_wait();
+    // Slot 330 is staged and 331 to 362 fill the queue
+    for (int s = 330; s < 363; s++) begin
+      send_job(s, 32'h1, 8'h02);
+    end
+    send_job(363, 32'h2, 8'h02);
+    send_job(331, 32'h4, 8'h02);
+    send_job(364, 32'h8, 8'h00);
+    send_job(332, 32'h10, 8'h00);
+    grant_mode[1] = MODE_FAST;
+    drain();
+  endtask
+
+  // A core without credit drops on every job at full rate, so its lane has no
+  // free write and two markers wait there. The next marker holds the jobs
+  // behind it, as the drain does, and the waiting markers must land within
+  // LAND_BOUND cycles of the last job commit.
+  task automatic case_marker_behind_drops();
+    int s;
+    int freed_before;
+    int last_commit;
+    bit held;
+    grant_mode[5] = MODE_HELD;
+    for (s = 380; s < 480; s++) begin
+      slot_instr[s] = next_instr++;
+      sub_access(1'b1, s, 8'h20);
+    end
+    for (s = 493; s < 495; s++) begin
+      slot_instr[s]  = next_instr++;
+      slot_mapped[s] = 1;
+    end
+    sub_wait();
+    wait_credit();
+    idle(4);
+    for (s = 380; s < 413; s++) begin
+      send_job(s, 32'h1, 8'h20);
+    end
+    if (mark_credits() != int'(MARK_CREDITS)) begin
+      error("marker credits not back before the dropping jobs");
+    end
+
+    // Two moves, each an enter and a leave item
+    freed_before = int'(mark_freed);
+    for (int n = 0; n < int'(HOLD_JOBS); n++) begin
+      if (n == 2) begin
+        set_mark(490, 493);
+      end
+      if (n == 5) begin
+        set_mark(491, 494);
+      end
+      set_job(s, 32'h2, 8'h20);
+      last_commit = cyc + 1;
+      s++;
+      step();
+      step();
+    end
+    held = (mark_credits() == 0) && (int'(mark_freed) == freed_before);
+
+    // The jobs pause until the credits are back
+    while (mark_credits() < int'(MARK_CREDITS) && cyc - last_commit <= int'(LAND_BOUND) + 2) begin
+      step();
+    end
+    if (mark_credits() < int'(MARK_CREDITS) || last_free_cyc - last_commit > int'(LAND_BOUND)) begin
+      error($sformatf(
+            "markers landed %0d cycles after the last job commit", last_free_cyc - last_commit));
+    end else if (held) begin
+      cov_mark_behind_drops++;
+    end
+    set_mark(492, -1);
+    for (int n = 0; n < 10; n++) begin
+      send_job(s, 32'h4, 8'h20);
+      s++;
+    end
+    grant_mode[5] = MODE_FAST;
+    drain();
+  endtask
+
+  // Reset while every core has a staged record and a full queue
+  task automatic case_reset_all_full();
+    bit full;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      grant_mode[c] = MODE_HELD;
+    end
+    for (int s = 400; s < 434; s++) begin
+      slot_instr[s] = next_instr++;
+      sub_access(1'b1, s, '1);
+    end
+    sub_wait();
+    for (int s = 400; s < 434; s++) begin
+      send_job(s, 32'h1, '1);
+    end
+    idle(4);
+    full = 1;
+    for (int c = 0; c < NUM_CORES; c++) begin
+      if (places[c].size() != RING_DEPTH || staged_slot_m[c] < 0) begin
+        full = 0;
+      end
+    end
+    check_counters();
+    reset_and_sweep(1'b0);
+    for (int c = 0; c < NUM_CORES; c++) begin
+      grant_mode[c] = MODE_FAST;
+      if (staged[c]) begin
+        error($sformatf("core %0d staged after the reset", c));
+      end
+    end
+    // The queues start empty, so a job reaches an idle core at once
+    subscribe(400, '1);
+    set_job(400, 32'h8, '1);
+    step();
+    step();
+    if (staged != '1) begin
+      error("idle cores not staged two cycles after the first job after the reset");
+    end else if (full) begin
+      cov_reset_all_full++;
     end
     drain();
   endtask
@@ -1023,7 +1198,7 @@ module tb_queue_mgr;
         end
       end
 
-      if (cyc - last_mark_cyc >= int'(MARK_GAP) && chance(1)) begin
+      if (mark_credits() > 0 && (chance(1) || (last_mark_cyc == cyc - 1 && chance(30)))) begin
         int enter_slot;
         int leave_slot;
         int kind;
@@ -1072,6 +1247,9 @@ module tb_queue_mgr;
     cyc = 0;
     last_job_cyc = -10;
     last_mark_cyc = -10;
+    last_free_cyc = -10;
+    mark_sent = 0;
+    mark_freed = 0;
     next_seq = 48'd1000;
     next_instr = instr_t'(2000);
     auto_grant = 1;
@@ -1114,6 +1292,10 @@ module tb_queue_mgr;
     case_resubscribe();
     case_sub_under_drops();
     case_mark_after_drop();
+    case_drop_then_victim();
+    case_marker_behind_drops();
+    drain();
+    case_reset_all_full();
     drain();
     check_counters();
 
@@ -1131,13 +1313,21 @@ module tb_queue_mgr;
              cov_hidden_delivered, cov_sub_under_drops, cov_mark_override);
     $display("latency checks %0d/%0d, reset with a full queue %0d, access in sweep %0d",
              cov_latency[0], cov_latency[1], cov_reset_full, cov_sub_in_sweep);
+    $display("job on a drop write %0d, markers back to back %0d, markers behind drops %0d",
+             cov_drop_bypass, cov_mark_back_to_back, cov_mark_behind_drops);
+    $display("reset with every queue full %0d, marker credits %0d sent %0d returned",
+             cov_reset_all_full, mark_sent, mark_freed);
 
     if (cov_grant_job_same == 0 || cov_conflate_staged == 0 || cov_drop == 0
         || cov_mark_job_same == 0 || cov_dead_place_drop == 0 || cov_dead_pop == 0
         || cov_hidden_delivered == 0 || cov_sub_under_drops < 50 || cov_mark_override == 0
         || cov_latency[0] == 0 || cov_latency[1] == 0 || cov_reset_full == 0
-        || cov_sub_in_sweep == 0) begin
+        || cov_sub_in_sweep == 0 || cov_drop_bypass == 0 || cov_mark_back_to_back == 0
+        || cov_mark_behind_drops == 0 || cov_reset_all_full == 0) begin
       error("a directed case did not reach its cycle");
+    end
+    if (mark_freed != mark_sent) begin
+      error($sformatf("%0d markers sent, %0d bank entries freed", mark_sent, mark_freed));
     end
     if (checked < MIN_CHECKED) begin
       error($sformatf("only %0d records checked, at least %0d needed", checked, MIN_CHECKED));
