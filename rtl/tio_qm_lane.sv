@@ -105,7 +105,6 @@ module tio_qm_lane
 
   // Head slot, held ahead of the memory
   logic  [ SLOT_BITS-1:0] head_slot_r;
-  logic  [ SLOT_BITS-1:0] next_slot;
   logic                   next_written_r;
   logic                   head_load;
   logic                   head_from_job;
@@ -286,7 +285,6 @@ module tio_qm_lane
     .i_wdata(dec_slot_r)
   );
 
-  assign next_slot     = next_written_r ? dec_slot_r : ring_rdata;
   assign head_from_job = (count_r <= (POS_BITS + 1)'(1)) || next_written_r;
   assign head_load     = pop || (ring_empty && job_push);
 
@@ -421,7 +419,7 @@ module tio_qm_lane
   // Head slot, not reset
   always_ff @(posedge i_clk) begin
     if (head_load) begin
-      head_slot_r <= head_from_job ? dec_slot_r : next_slot;
+      head_slot_r <= head_from_job ? dec_slot_r : ring_rdata;
     end
   end
 
@@ -496,7 +494,20 @@ module tio_qm_lane
 
   a_next_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pop && !head_from_job |-> next_slot == ref_ring_r[ring_raddr]);
+    pop && !head_from_job |-> ring_rdata == ref_ring_r[ring_raddr]);
+
+  a_ring_ports_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(ring_ren && job_push && (tail == ring_raddr)));
+
+  a_job_read_bypassed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_job_read && ram_wen && !i_init && (ram_waddr == i_job_read_slot) |-> owr_hit_nxt);
+
+  a_head_read_clean :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    head_read && ram_wen && !i_init && (ram_waddr == head_slot_r) |-> !stage_pop
+      && (!drop_pop || head_is_job));
 
   a_clear_when_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
