@@ -10,7 +10,7 @@ specification, section Per-core records. This page explains how the logic is
 built to follow them at one job every two cycles and one grant every cycle.
 
 The unit has eight core lanes (``tio_qm_lane``) and a shared part. Each lane
-holds the core's state memory, its ring of pending slots and its staged
+holds the core's state memory, its queue of pending slots and its staged
 record. The shared part holds the job register, the subscription memory, the
 record store, the marker bank and the grant path.
 
@@ -23,8 +23,11 @@ record store, the marker bank and the grant path.
    * - State memory, per core
      - 512 x 40
      - ``tio_ram_1r1w``, on macros
-   * - Ring, per core
+   * - Queue of slots, per core
      - 32 x 9
+     - ``tio_ram_1r1w``, one 32 x 46 register-file macro
+   * - Head slot, per core
+     - 9 bits
      - flops
    * - Staged record, per core
      - slot, mask, two flags
@@ -39,12 +42,17 @@ record store, the marker bank and the grant path.
      - two markers
      - flops
 
+The queue memory is forced onto its macro at the full depth of 32, although
+the wrapper's size rule would leave 288 bits in flops. At smaller depths, as
+in the proof, the lane parameter ``RING_MACRO`` is clear and the wrapper uses
+flops.
+
 State rows
 ----------
 
 Every core has one row per slot. A slot is pending for a core when its row
-says so and the row still owns its ring place, or when it is the core's staged
-record. The staged record's row is always clear.
+says so, or when it is the core's staged record. The staged record's row is
+always clear.
 
 .. list-table::
    :header-rows: 1
@@ -63,10 +71,17 @@ record. The staged record's row is always clear.
      - A job was folded in while the record was queued
    * - 5
      - ``pending``
-     - A ring place was given to the slot
+     - The slot holds a live place in the queue
    * - 4:0
      - ``pos``
-     - That ring place
+     - That place
+
+Every step that takes a record out of the queue writes its row: a staging
+clears it, a drop writes the dropped row and a marker writes the marker's row.
+The pending bit therefore always tells whether the record is live, and a job
+never has to look into the queue. The place number is still needed at the
+head, where a place left behind by a marker must be told apart from a newer
+place of the same slot (see Capacity and discarded places).
 
 Subscriptions live in their own memory, not in the state rows. A job folds its
 mask into every core's row, subscribed or not, and the subscription bit only
@@ -79,14 +94,14 @@ Job schedule
 A job arrives from the matcher as a one-cycle pulse, at least two cycles after
 the previous one. We read the job's row in every lane and the subscription
 byte in the arrival cycle (A). In the next cycle (C) each lane decides and
-writes the row, updates its ring and staged record, and the job is committed.
-The record store is written one cycle after that, from the job register.
+writes the row, updates its queue and staged record, and the job is
+committed. The record store is written one cycle after that, from the job
+register.
 
-Every cycle without a job arrival reads the state row of the lane's ring head,
-for a staging or for counting a drop. Every cycle without a job commit can
-write one row for the other side, a staging clear or a marker. So each period
-of two cycles around a job has one read and one write for the job and one read
-and one write for the other side, and idle cycles give the other side more.
+Every cycle without a job arrival reads the state row of the lane's queue
+head, for a staging or to learn whether a drop took a live record. Every
+cycle without a job commit can write one row for the other side: a drop, a
+staging clear or a marker, in that order of priority.
 
 .. list-table::
    :header-rows: 1
@@ -97,15 +112,15 @@ and one write for the other side, and idle cycles give the other side more.
      - Subscription memory
    * - A (job arrives)
      - job slot
-     - staging clear or marker
+     - drop, staging clear or marker
      - job read
    * - C (job commits)
-     - ring head
+     - queue head
      - job row
      - register access
    * - no job
-     - ring head
-     - staging clear or marker
+     - queue head
+     - drop, staging clear or marker
      - register access
 
 The schedule follows the jobs rather than a free-running phase, so a job is
@@ -121,8 +136,11 @@ Per-job decision
 ----------------
 
 For each core, the committing job finds one of these cases. The row is taken
-from the memory, from the other-side write that overlapped the read, or from a
-marker that is not written yet (see Markers).
+from the memory, from the other-side write of the arrival cycle, which the
+read missed, or from a marker that is not written yet (see Markers). The
+missed write is rebuilt from one bit, because a staging clear and a leave
+marker both write a clear row, and a drop and an enter marker both write the
+all-ones row with resync.
 
 .. list-table::
    :header-rows: 1
@@ -133,7 +151,7 @@ marker that is not written yet (see Markers).
    * - Slot is the staged record (and not granted in this cycle)
      - OR the mask into the staged record, set conflated, count a conflation
      - none
-   * - Row pending and owns its place
+   * - Row pending
      - OR the mask, set conflated, count a conflation
      - same place
    * - Otherwise, subscribed and (hit or resync)
@@ -144,45 +162,78 @@ marker that is not written yet (see Markers).
      - not pending
 
 A new record goes straight into the staged record when the core has nothing
-staged and its ring is empty. Otherwise it takes the ring's tail place. If the
-ring is full, the head place is popped first, and the head's record is dropped.
+staged and its queue is empty. Otherwise it takes the queue's tail place. If
+the queue is full, the head place is popped first.
 
-Drops and lost places
----------------------
+Queue memory
+------------
 
-A drop pops the ring head and writes nothing. The dropped slot's row still
-says pending with the old place, but that place has been popped or now holds
-another slot. When a later job reads the row, the lane compares the slot in
-the row's ring place with the job's slot and checks that the place lies
-between head and tail. A row that fails the check is read as dropped, with an
-all-ones mask and resync, and the job's write fixes it. The compare cannot be
-fooled by an old place that holds the same slot again, because pushing the
-slot again would have rewritten its row.
+Each lane's queue is a FIFO of slot numbers with a head pointer and a count.
+A push writes the tail place, and nothing else ever reads or writes the
+middle of the queue. The head slot addresses the state memory and is compared
+with the committing job's slot in the same cycle, so we keep it in a register
+and fill that register ahead of the memory.
 
-We made drops free of writes so that markers always find a write slot. With a
-write per drop, a core without credit under full job traffic drops on every
-job, which fills both writes of every period, and a marker could then wait
-without limit.
+* The memory reads the place after the head in every cycle in which the queue
+  holds two or more slots. The address comes from the registered head
+  pointer, so the read of cycle t is ready in cycle t+1.
+* A pop loads the head register from that read.
+* A push into an empty queue loads the head register with the pushed slot.
+  A push into the place after the head, which happens when one slot is
+  queued, cannot be read back in the next cycle, so a pop in that cycle
+  takes the slot from the job register, which still holds it.
+* A pop never follows a pop. Drops come with commits, which are two cycles
+  apart, and a staging waits a cycle after any pop. The read is therefore
+  always one place ahead of the head that needs it.
 
-The drop is counted once the head row has been read, in the cycle after the
-pop. A head place whose row no longer owns it (a record discarded by a marker)
-leaves silently and is not counted.
+The read port never meets the write port, because the tail is the place after
+the head only when one slot is queued, and then the memory is not read.
+
+Drops
+-----
+
+A drop is decided in the commit cycle C of a job that pushes into a full
+queue. C is never an arrival cycle, so the lane reads the victim's row at the
+head in C, and in C+1 it knows whether the victim was live. It was if its row
+is pending with the head place, no marker older than the job was pending on
+it, and it is not the committing job's own slot. A live victim on the job's
+own slot would have taken the job as a conflation, so such a victim is
+always a place left by a marker.
+
+A live victim's row is written in C+1 with an all-ones mask, resync set,
+conflated clear and not pending, and the core's drop pulse follows in C+2.
+C+1 is never a commit cycle and never a staging load, because a staging pop
+in C rules the drop out, so the drop always gets the write port. A victim
+with a marker from cycle C pending is counted but not written, because that
+marker's own write follows and every read of the slot sees the marker until
+then.
+
+A job that arrives in C+1 on the victim slot reads the row in the cycle in
+which it is written. The other-side write bypass covers this case, and the job
+sees the dropped row. When a drop and a new record meet in one core, the new
+record's row is written in C and the dropped row in C+1. This is the intended
+order and not a hazard, since the two rows belong to different slots.
 
 Staging
 -------
 
 A lane pops its head for staging when nothing is staged (or the staged record
-is granted in this cycle), no staging is in flight, no marker waits in this
-lane, and the cycle has no job arrival. The head row arrives in the next cycle.
-If the row owns the head place, it becomes the staged record and the row is
-cleared with the other-side write. If not, the place held a discarded record
-and is skipped. A lane stages at most once every two cycles, so one core gets
-at most one beat every two cycles.
+is granted in this cycle), no pop happened in the previous cycle, and the
+cycle has no job arrival. The head row arrives in the next cycle. If the row
+owns the head place and no marker is pending on the slot, it becomes the
+staged record and the row is cleared with the other-side write. If not, the
+place held a discarded record and is skipped. A lane stages at most once every
+two cycles, so one core gets at most one beat every two cycles.
 
 A staging pop waits one cycle when the job committing in the same cycle is on
 the head slot. The job then folds into the row, and the staging takes the
 folded record in a later cycle. For a job on any other slot, the staging comes
-first and the job sees the freed ring place.
+first and the job sees the freed place.
+
+Outside commit cycles a staging also waits while a marker is unwritten in its
+lane, because the marker takes that cycle's write. In a commit cycle no marker
+can be written, and the staging goes ahead, so markers arriving in a steady
+stream cannot hold stagings up.
 
 Markers
 -------
@@ -197,29 +248,53 @@ slot. From the cycle after its arrival:
 * every read of the slot in a lane where the bit is still set returns the row
   after the marker (all ones and resync for enter, clear for leave, not
   pending in both cases),
-* the lane's stagings wait, so that the next other-side write goes to the
-  marker.
+* the lane writes the marker's row in its next cycle without a job commit,
+  drop or staging load.
 
 The pending bit of a lane clears when the lane writes the marker's row, or
 when a job writes the same slot in that lane, because that job already saw the
-marker. An entry leaves the bank once no lane has it pending. Ring places of
-the slot stay in the ring, and they are skipped at staging or popped silently
-as described above.
+marker. An entry leaves the bank once no lane has it pending, and
+``o_mark_free`` pulses in that cycle. Queue places of the slot stay in the
+queue, and they are skipped at staging or popped silently as described below.
 
-The bank does not fill as long as markers are at least four cycles apart,
-which the testbench checks with markers at that spacing while every core
-restages at full rate.
+The sender keeps two credits, one per bank entry. It spends one on each
+marker and gets one back with each ``o_mark_free`` pulse, from the cycle
+after the pulse, so markers can arrive in consecutive cycles and never find
+the bank full.
+
+A marker can wait in a lane for as long as every cycle of that lane writes a
+job, a drop or a staging load. This needs jobs at the full rate of one every
+two cycles together with a drop or a restaging after every job, for example in
+a core without credit whose queue is full. While it lasts, the two bank
+entries stay taken, the drain holds its next marker for lack of a credit, and
+the jobs behind that marker wait as well. The pause gives the lane free
+writes. If the last job commits in cycle C, its drop or staging load takes
+C+1, the at most four items of the two markers are written in C+2 to C+5,
+and the last ``o_mark_free`` pulse comes in C+5 at the latest. The unit
+testbench checks this bound with two markers of two items each, and measures
+exactly five cycles.
+
+For the specification we suggest: "The block takes remap markers in
+consecutive cycles. A marker can wait inside the block while jobs arrive at
+the full rate and a core drops or restages on every job, and the events
+behind a third marker then wait until the first two have been applied, at
+most five cycles after the last job."
 
 Capacity and discarded places
 -----------------------------
 
-A ring place that held a record discarded by a marker stays in the ring until
+A queue place that held a record discarded by a marker stays in the queue until
 it reaches the head. Until then it counts toward the 32 places of the queue,
-so a full ring with a discarded place in its middle drops its oldest record
-one push earlier than a queue that removed the place at once. A discarded place
-at the head never causes a drop, because a push that finds it there pops it
-silently. We keep this behaviour because removing a place from the middle of
-the ring would need a search of all 32 places in every lane.
+so a full queue with a discarded place in its middle drops its oldest record
+one push earlier than a queue that removed the place at once. A discarded
+place at the head never causes a drop, because a push that finds it there pops
+it silently, without a drop count or a row write. We keep this behaviour
+because removing a place from the middle of the queue would need a search of
+all 32 places in every lane.
+
+A discarded place can hold a slot that was queued again later. Its row then
+says pending with the newer place, and the compare of ``pos`` with the head
+place tells the two apart.
 
 Ordering
 --------
@@ -231,7 +306,7 @@ Ordering
      - Order
    * - Grant and job commit of the same slot, one cycle
      - Grant first. The record leaves with the mask it had, and the job
-       starts a new record, which goes to the ring because the staged record
+       starts a new record, which goes to the queue because the staged record
        was full at the start of the cycle.
    * - Grant and marker of the same slot, one cycle
      - Grant first, the record is delivered.
@@ -242,7 +317,12 @@ Ordering
    * - Staging and job on the head slot
      - Job first, the staging waits a cycle and takes the folded record.
    * - Drop and new record in one core, one cycle
-     - Drop first, then the record takes the tail place.
+     - Drop first, then the record takes the tail place. The rows are
+       written in C (new record) and C+1 (dropped record).
+   * - Drop in C and marker arriving in C, on the victim
+     - Drop first and counted, then the marker.
+   * - Drop in C and job arriving in C+1, on the victim
+     - Drop first, the job sees the dropped row through the bypass.
 
 Examples:
 
@@ -254,8 +334,12 @@ Examples:
   commits in cycle g. The beat carries the old mask and the old seq, because
   the record store is written one cycle after the commit. The job's record is
   queued with mask 0x4 and a later seq.
-* Slot 41 waits in the middle of core 3's full ring when instrument B is
-  mapped to it. The enter marker clears nothing in the ring, but the row now
+* Core 3's queue is full and slot 41 is at its head. A job on slot 57 commits
+  in cycle C and drops slot 41, whose row is written in C+1. A job on slot 41
+  with mask 0x2 arrives in C+1, sees the dropped row through the bypass, and
+  queues a record with an all-ones mask and resync.
+* Slot 41 waits in the middle of core 3's full queue when instrument B is
+  mapped to it. The enter marker clears nothing in the queue, but the row now
   says all ones and resync, not pending. B's first job queues slot 41 again at
   the tail, with B's seq, and the old place is later popped without a drop.
 
@@ -282,7 +366,9 @@ Interface
    * - ``i_job_valid``, ``i_job``, ``i_hit``
      - Job and per-core hits, one cycle, at least two cycles apart
    * - ``i_mark_valid``, ``i_mark``
-     - Enter and leave markers, at least four cycles apart
+     - Enter and leave markers, each needing a credit
+   * - ``o_mark_free``
+     - A marker bank entry retired, one credit back to the sender
    * - ``i_jsel``
      - Output select per core, used at grant
    * - ``i_sub_req`` ... ``o_sub_rdata``
@@ -293,14 +379,14 @@ Interface
      - Grant of a staged core
    * - ``o_rec_valid``, ``o_rec``
      - The granted record, one cycle after the grant
-   * - ``o_drop_count``, ``o_conflation_count``
-     - Per-core counters, wrapping at 2^32. A conflation shows two cycles
-       after its job commits and a drop three.
+   * - ``o_drop_inc``, ``o_conflation_inc``
+     - One-cycle pulse per core and event, counted by the register unit. A
+       conflation pulses one cycle after its job commits and a drop two.
    * - ``i_init``, ``i_init_addr``
      - Reset sweep, which zeroes one row of every memory per cycle
 
 The parameters ``NUM_CORES``, ``NUM_SLOTS`` and ``RING_DEPTH`` default to the
-package values. ``RING_DEPTH`` must be a power of two.
+package values. ``RING_DEPTH`` must be a power of two and at least 2.
 
 Verification
 ------------
@@ -311,9 +397,11 @@ a queue of places per core, live or discarded. The model learns when a core
 stages from the rise of ``o_staged``, because staging time is the design's
 choice, and checks everything else: masks, flags, instrument, seq and d_J of
 every beat, the staged flags, the counters, ``SUB`` reads, the three-cycle
-bound on ``SUB`` accesses and a bound on how long a core may hold records
-without staging one. It also checks that no changed level is lost without
-resync and that seq increases per core and instrument.
+bound on ``SUB`` accesses and a bound of 200 cycles on how long a core may
+hold records without staging one. It also checks that no changed level is
+lost without resync and that seq increases per core and instrument. Its
+marker driver keeps two credits, sends a marker only with a credit and
+counts ``o_mark_free`` pulses, and at the end every credit must be back.
 
 The test runs directed cases first and then random traffic with remaps,
 subscription changes, per-core back-pressure and a reset with a full queue in
@@ -333,7 +421,7 @@ test fails if one was not.
      - model drops, counters match
    * - Marker and job on one slot in one cycle
      - model sees both in one cycle
-   * - Discarded place in a full ring, then drops
+   * - Discarded place in a full queue, then drops
      - drop with a discarded place inside, silent pop in the design
    * - Unsubscribe, jobs, subscribe again
      - delivered record holds levels folded while unsubscribed
@@ -343,16 +431,57 @@ test fails if one was not.
      - a job reads the marker from the bank
    * - Latency of an idle core, both cycle parities
      - ``o_staged`` two cycles after the job
-   * - Markers every four cycles with all cores restaging
-     - bank never overflows (assertion)
+   * - Drop, then a job on the victim slot in the next cycle
+     - the job arrives in the cycle of the drop's row write
+   * - Core dropping on every job at full rate, with markers waiting
+     - two markers held through 40 jobs, bank empty within five cycles of
+       the last commit
+   * - Markers whenever a credit is free, all cores restaging
+     - markers in consecutive cycles, bank never overflows (assertion)
+   * - Reset with every queue full and every core staged
+     - all cores staged two cycles after the first job after the reset
    * - Reset with a full queue, ``SUB`` access during the sweep
      - access acknowledged only after the sweep
 
-Seeds 1 to 200 at 100,000 random cycles in Verilator and the four listed tests
-in the simulator have passed, with about 7,000 records checked per run at the
-default length and 29,000 at 100,000 cycles. Mutations of the lane's checks (no lost-place check,
-counting silent pops, no marker override, no store bypass, no grant exclusion,
-staging without the marker wait) each made the test fail.
+The lane and the top carry these cover properties, which ``make coverage``
+lists with their counts over the top-level tests. The unit testbench counts
+its directed cases on its own and does not read them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover property
+     - Event
+   * - ``c_conflate_on_dequeue``
+     - job commit on the slot granted in the same cycle
+   * - ``c_drop_with_enqueue``
+     - push into a full queue, then the live victim's row write
+   * - ``c_drop_write_bypass``
+     - job arriving on the slot of a drop write
+   * - ``c_marker_back_to_back``
+     - markers in consecutive cycles
+   * - ``c_marker_and_job_same_slot``
+     - marker and job on one slot in one cycle
+   * - ``c_ring_full_push``
+     - push into a full queue
+   * - ``c_direct_load``
+     - new record into an idle core's staged record
+   * - ``c_dead_place_at_head``
+     - push that pops a discarded head place without a drop
+
+The lane also keeps a simulation-only copy of its queue, against which
+assertions check the head register, the read ahead, and that every pending
+row a job reads names a place that holds the job's slot.
+
+``qm_unit_1``, ``qm_unit_2``, ``qm_unit_long`` and ``qm_unit_random_init``
+pass in both simulators, and seeds 1 to 60 at 100,000 random cycles pass in
+the simulator. A run checks about 9,000 to 13,000 records at the default
+length and 25,000 to 33,000 at 100,000 cycles. We made five changes to the lane by hand and ran seeds 1 and
+2 on each. No drop write, no drop kind in the bypass, stagings that wait for
+every marker (which starved the cores while markers came back to back) and a
+head check without the place compare failed on both seeds. Prefetch without
+the read-back of a push into the place after the head failed on seed 1 only,
+because that case needs a staging right after a push into a queue of one.
 
 Proofs
 ------
@@ -361,18 +490,18 @@ Proofs
 reset, that every record covers the levels changed since the core's last
 record of its slot or carries resync, that seq strictly increases per core and
 slot, and that every record needs a job committed since the slot's previous
-grant, which rules out two pending records of one slot. The harness keeps the
-unit's contract (jobs two cycles apart, markers four, grants to staged cores)
-and lets everything else run free. With a ring of four places and four slots a
-ring can only fill with places left by markers, so a second task uses a ring
-of two places to reach drops of live records. A cover task shows a drop, a
-conflated record and a resync record within the bound.
+grant, which rules out two pending records of one slot. With a queue of four
+places and four slots a queue can only fill with places left by markers, so a
+second task uses a queue of two places to reach drops of live records. A
+cover task shows a drop, a conflated record and a resync record within the
+bound. The run times below were measured on the lane with its queue in flops
+and have not been repeated since the queue moved into a memory.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Ring
+     - Queue
      - Depth
      - Time
    * - ``ring4_prove``
@@ -390,10 +519,7 @@ conflated record and a resync record within the bound.
 
 The properties are about records that are delivered. A record that is never
 delivered breaks none of them within the bound, so starvation is left to the
-testbench's bound on how long a core may hold records without staging one. For
-example, a lane that took a dropped row for a live one would conflate into a
-record that no longer exists, and the proof at depth 22 does not see it while
-the testbench fails at once.
+testbench's bound on how long a core may hold records without staging one.
 
 Run it from the repository root with
 ``sby -f formal/queue_mgr/qm.sby --prefix build/formal/qm``.
@@ -401,8 +527,7 @@ Run it from the repository root with
 Synthesis
 ---------
 
-Synthesis of the unit alone on ASAP7 at the slow corner gives about 21,900
-cells (4,100 of them flops), of which each lane takes about 2,400, and meets
-2.56 ns by the layout estimate with some 70 ps to spare. The rings and
-counters alone hold 2,800 flops. The tightest path runs from the marker bank
-through the job's row selection and ring check to the ring count.
+``make synth`` gives the unit 8,592 cells outside its 57 macros (21,877 cells
+and 49 macros with the queues in flops), about 1,200 of them flops. Of the
+macros, 32 hold the state memories, 16 the record store, 8 the queues and
+one the subscriptions.
