@@ -42,8 +42,8 @@ Units
    * - Queue manager
      - ``tio_queue_mgr``
      - 1 job per 2 cycles, 1 grant per cycle
-     - subscriptions, per-core state memories, rings, staged records, record
-       store
+     - subscriptions, per-core state memories, queue memories, staged
+       records, record store
    * - Arbiter and egress
      - ``tio_egress``
      - 1 beat per cycle
@@ -51,7 +51,8 @@ Units
    * - Registers
      - ``tio_csr``
      - APB4
-     - configuration registers, register decode, reset sweep
+     - configuration registers, counter memory, kernel weight memory,
+       register decode, reset sweep
 
 Shared types, widths and register addresses are in ``tio_pkg``. Every memory
 sits behind ``tio_ram_1r1w`` or ``tio_ram_1rw``, both with a read latency of
@@ -98,10 +99,13 @@ Coalescer to kernel and matcher
 Matcher to queue manager (``job_t``)
    One cycle after the header, with one hit bit per core (interest or
    threshold hit, not yet gated by the subscription). Markers are delayed
-   with the jobs. The queue manager holds two markers at a time and needs
-   them at least four cycles apart. The drain does not pace marker entries
-   yet, so a burst of map calls behind a drain backlog can break this (see
-   the known issues).
+   with the jobs. The queue manager keeps up to two markers in its marker
+   bank and pulses ``o_mark_free`` when an entry retires. The drain keeps one
+   credit per free entry, two after reset. It takes one when the first entry
+   of a batch with markers leaves its read register or is bypassed, and gets
+   one back with each pulse. Without a credit it holds that entry and every
+   entry behind it. Markers can therefore arrive in consecutive cycles, and
+   never more than two are in the bank or on their way to it.
 
 Queue manager and egress
    ``o_staged`` tells which cores have a staged record. The egress grants at
@@ -116,6 +120,12 @@ Registers to units
    register unit runs a 512-cycle sweep (``o_init``, ``o_init_addr``) in which
    every unit writes zero into row ``o_init_addr`` of each of its 512-row
    memories.
+
+Units to registers (counter events)
+   The units keep no counters. The ingress (``o_unmapped_inc``), the
+   coalescer (``o_split_inc``) and the queue manager (``o_drop_inc`` and
+   ``o_conflation_inc``, one bit per core) send a one-cycle pulse for each
+   event, and the register unit counts them in its counter memory.
 
 Latency budget
 --------------
@@ -165,3 +175,69 @@ egress back-pressure only fills the queues. The only stall in the chain is
 has ``INGRESS_HEADROOM`` free entries or fewer. That headroom covers every
 event accepted and still between the stream port and the coalescer, plus one
 for a split, so an accepted event always finds its entries.
+
+Cell budget
+-----------
+
+Area comes first, and the target is fewer than 50,000 standard cells outside
+the macros with exactly 14 multipliers. On ASAP7 every flop bit costs about
+three cells (the flop, the inverter that keeps its polarity and the enable
+multiplexer), so wide stores that are not read in parallel live in memories
+behind the RAM wrappers, even where they are smaller than the wrapper's
+default of 4,096 bits. The budget below leaves about 1,000 cells of reserve.
+The measured figures come from ``make synth``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Budget
+     - Measured
+     - Stores kept in memories instead of flops
+   * - Ingress and map
+     - 2,200
+     - 1,997
+     - forward and reverse maps (the unmapped counter became an event)
+   * - Shadow
+     - 4,800
+     - 4,476
+     - bid and ask rows with the batch masks
+   * - Coalescer
+     - 5,100
+     - 4,822
+     - operand, header and batch rings, marker flags (the split counter
+       became an event)
+   * - Depth kernel
+     - 17,200
+     - 16,793
+     - pre-sum table of the eight kernel sets
+   * - Matcher
+     - 2,600
+     - 2,434
+     - none
+   * - Queue manager
+     - 9,000
+     - 8,578
+     - state rows, subscriptions, record store and the eight queues of
+       pending slots (one 32 x 46 register file each, which replaced 2,304
+       flops and two read ports a queue), drop and conflation counters moved
+       to the register unit
+   * - Arbiter and egress
+     - 4,000
+     - 3,782
+     - none
+   * - Registers
+     - 3,900
+     - 3,592
+     - the 18 counters (one 32 x 46 register file with a 4- or 5-bit
+       pre-count per counter) and the weights of the eight kernel sets (one
+       32 x 46 register file, which replaced 480 flops)
+   * - Total
+     - 48,800
+     - 46,483
+     -
+
+The largest flop stores left are the dirty list of the open batch (704
+flops, searched by every event), the per-core configuration that the matcher
+reads for all cores at once (552 flops), the 14 multipliers' pipeline
+registers (1,274 flops) and the egress output buffer (516 flops).

@@ -360,6 +360,14 @@ levels, and the first record of a newly mapped instrument for each subscribed
 core carries resync. A staged record granted in the same cycle as a marker is
 still delivered.
 
+Markers of several map calls can follow each other closely, for example when
+calls are made at an idle stream while the block is still working through a
+backlog of batches. They are applied in job order whatever their spacing. The
+block applies at most two markers at a time, so the jobs behind a third one
+wait until the first two have been applied, which takes at most five cycles
+once no job is being applied. This only delays those jobs and never changes
+their records.
+
 Events for an unmapped instrument are dropped and counted in ``UNMAPPED``. A
 closing event for an unmapped instrument still closes its batch.
 
@@ -556,7 +564,11 @@ Where requests meet
        the block when the write completes, the order is free.
    * - ``SUB``, ``INTEREST``, ``CFG`` or ``THRESHOLD`` write and jobs in flight
      - Jobs matched after the write completes see the new value. For a job
-       already in the block, the order is free.
+       already in the block, the order is free. A job is in the block from the
+       cycle after its batch's closing handshake until it is applied to the
+       per-core records, which is before the grant of any record that carries
+       it or a later job of its slot, and at most 1,024 cycles after that
+       handshake.
    * - Credit write and a grant of the same core in one cycle
      - Both apply.
    * - Job and grant of the same core and slot in one cycle
