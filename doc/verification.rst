@@ -832,10 +832,11 @@ own map call, which no test times yet.
 Mutants
 -------
 
-``make mutants`` checks that the tests notice small faults in the RTL. Each
-row of ``dv/mutants/table.csv`` holds one fault as the old and the new text of
-one line, with the unit, the operator and the test that should catch it. The
-runner in ``tools/`` copies the project, changes that line in the copy and
+``make mutants`` checks that the tests notice small faults in the RTL. The
+faults are deliberate test bugs. They are applied only to a copy of the RTL
+and are never a switch in the design. Each row of ``dv/mutants/table.csv``
+holds one fault as the old and the new text of one line, with the unit, the
+operator and the test that should catch it. The runner in ``tools/`` copies the project, changes that line in the copy and
 runs the test in the event-driven simulator. A failing test is a kill, whether
 the model, a check of the test, an assertion or the cycle watchdog reports it.
 A build error or a wall-clock time-out is not. Every named test must first pass
@@ -859,21 +860,54 @@ drop a term, swap ``+`` and ``-``.
 
 The table is committed before any run. A row leaves it only when its line no
 longer builds or is gone, and later draws only add rows. The runner follows a
-line that moved as long as its old text occurs exactly once in the file. The
-first draw (``--count 30 --seed 1``) gave M001 to M030. M020 and M025 left the
-table when the forward map entries and the subscription write path were
-rewritten, and M031 and M032 replaced them as datapath rows of the same two
-units (``--count 2 --seed 2 --units ingress queue_mgr --kind data``).
+line that moved as long as its old text occurs exactly once in the file. Where
+the text occurs more than once, the line number in the table must be right,
+so it is updated whenever the RTL above the line changes.
+
+The first draw (``--count 30 --seed 1``) gave M001 to M030. Three rows have
+left the table since, each with a replacement drawn in the same unit and
+group.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Row
+     - Why it left
+     - Replacement
+   * - M020
+     - The forward map entries were rewritten and its line was gone.
+     - M032 (``--count 2 --seed 2 --units ingress queue_mgr --kind data``)
+   * - M025
+     - The subscription write path was rewritten and its line was gone.
+     - M031, from the same draw as M032
+   * - M031
+     - The queue manager's lane was rewritten. The tail pointer sum is still
+       there, but with other spacing, so the old text no longer occurs in
+       the file.
+     - M033 (``--count 1 --seed 3 --units queue_mgr --kind data``)
+
+After the lane, the register unit and the drain were restructured, twelve
+rows stood at other lines and were given their new line numbers, with the old
+and new text unchanged. The text of M003 (``if (o_kset_wr_valid)``) now
+occurs twice in the register unit, and its row points at the one that updates
+the kernel command register, as before. Every test named in the table is
+still in the test list.
 
 A survivor gets a test that kills it, an equivalence proof, or one of at most
 two waivers with a reason. For an equivalent mutant the test column reads
 ``eqy`` and ``dv/mutants/proofs/<id>.eqy`` proves the changed module equal to
 the original, reading the original as ``gold/`` and the copy as ``gate/``.
 The signal that the fault changes is left unmatched, so the proof compares
-everything that uses it.
+everything that uses it. Since the counters left the register unit, the M019
+proof also reads the counter block and the memory wrapper. The register-file
+macros are black boxes on both sides, and the wrapper's range checks are left
+out. To make sure the proof still sees the offset, we changed the mutant to
+subtract 4 instead of 0x1000, and that version failed on ``o_rmap_slot``.
 
 The first run killed 24 of the 30 rows. Each of the six survivors was then run
-against every test of the list.
+against every test of the list. After the restructuring one row that had been
+killed survived, and it was run against every test in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -882,6 +916,16 @@ against every test of the list.
    * - Row
      - Fault
      - Outcome
+   * - M006
+     - The matcher's marker valid resets to 1.
+     - In the first cycle after reset the matcher passes on whatever marker
+       the drain's sequence memory last read. ``reset_traffic`` killed it
+       before the restructuring and no longer does. From a random start the
+       stale marker has random valid bits, so the queue manager takes a
+       marker and later frees a bank entry that the drain never sent. The
+       drain's credit assertion reports the extra free.
+       ``smoke_random_init`` kills it (also ``random_init``), and no other
+       test of the list does.
    * - M013
      - The shadow writes back a row for an unmapped beat.
      - The beat writes the row that its map entry names (slot 0 for an empty
@@ -913,6 +957,27 @@ against every test of the list.
        interface specification leaves the stall point free (section Errors
        and limits).
 
-With the table as committed, the run ends with 27 rows killed, 2 proved
-equivalent and 1 waived, in about 4.5 minutes with four jobs on a loaded
-machine. No mutant showed a fault in the design.
+With the table as committed, ``make mutants NPROC=4`` gives these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Result
+     - Rows
+     - Rows by id
+   * - Killed by the named test
+     - 27
+     - All other rows
+   * - Proved equivalent
+     - 2
+     - M016, M019
+   * - Waived
+     - 1
+     - M030
+   * - Survived
+     - 0
+     -
+
+The run took 122 s of wall time with four jobs while the machine's load
+average was about 8, and no mutant showed a fault in the design.
