@@ -864,9 +864,9 @@ line that moved as long as its old text occurs exactly once in the file. Where
 the text occurs more than once, the line number in the table must be right,
 so it is updated whenever the RTL above the line changes.
 
-The first draw (``--count 30 --seed 1``) gave M001 to M030. Three rows have
+The first draw (``--count 30 --seed 1``) gave M001 to M030. Two rows have
 left the table since, each with a replacement drawn in the same unit and
-group.
+group, and a third draw added one more row.
 
 .. list-table::
    :header-rows: 1
@@ -881,14 +881,13 @@ group.
    * - M025
      - The subscription write path was rewritten and its line was gone.
      - M031, from the same draw as M032
-   * - M031
-     - The queue manager's lane was rewritten. The tail pointer sum is still
-       there, but with other spacing, so the old text no longer occurs in
-       the file.
-     - M033 (``--count 1 --seed 3 --units queue_mgr --kind data``)
 
-After the lane, the register unit and the drain were restructured, twelve
-rows stood at other lines and were given their new line numbers, with the old
+When the queue manager's lane was rewritten, the tail pointer sum of M031
+stayed, with one space less of alignment, so its row keeps the same fault
+with the old text respaced. It had been taken for gone at first, and a draw
+(``--count 1 --seed 3 --units queue_mgr --kind data``) added M033 in its
+place. M033 stays, so the table holds 31 rows. After the lane, the register
+unit and the drain were restructured, twelve rows stood at other lines and were given their new line numbers, with the old
 and new text unchanged. The text of M003 (``if (o_kset_wr_valid)``) now
 occurs twice in the register unit, and its row points at the one that updates
 the kernel command register, as before. Every test named in the table is
@@ -967,7 +966,7 @@ With the table as committed, ``make mutants NPROC=4`` gives these results.
      - Rows
      - Rows by id
    * - Killed by the named test
-     - 27
+     - 28
      - All other rows
    * - Proved equivalent
      - 2
@@ -980,4 +979,5 @@ With the table as committed, ``make mutants NPROC=4`` gives these results.
      -
 
 The run took 122 s of wall time with four jobs while the machine's load
-average was about 8, and no mutant showed a fault in the design.
+average was about 8, and no mutant showed a fault in the design. M031 was run
+on its own afterwards and ``qm_unit_1`` killed it.
