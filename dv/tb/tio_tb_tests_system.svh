@@ -1925,8 +1925,8 @@
     localparam int unsigned NUM_SHARED = 40;
     localparam int unsigned FIRST_INSTR = 600;
 
-    function new();
-      super.new("reset_full", 100, 200, 200_000);
+    function new(input string name = "reset_full");
+      super.new(name, 100, 200, 200_000);
     endfunction
 
     task automatic setup();
@@ -1951,21 +1951,10 @@
       end
     endfunction
 
-    virtual task body();
-      logic [APB_ADDR_W-1:0] zero_regs[$];
-      logic [APB_DATA_W-1:0] value;
-      logic                  slverr;
-      system_event_t         held;
-      longint unsigned       last_before;
-      longint unsigned       accept_cycle;
-      longint unsigned       target;
-      int unsigned           mark;
-      int unsigned           count;
+    // Forty slots for every core without credit: staged, 32 queued, 7 dropped
+    task automatic fill_queues();
+      int unsigned count;
 
-      tracker_reset();
-      setup();
-
-      // Forty slots for every core without credit: staged, 32 queued, 7 dropped
       touch_range(0, NUM_SHARED);
       for (int unsigned index = 0; index < 10; index++) begin
         void'(push_event(random_event(FIRST_INSTR + 3 * index), 1'b0, 0));
@@ -1980,29 +1969,21 @@
           fail($sformatf("core %0d: DROPS reads %0d with a full queue", core, count));
         end
       end
+    endtask
 
-      // Credit overflow on core 7 and a little credit for core 6. Core 7
-      // starts taking grants at once, so the second write is large too.
-      e.apb.credit(7, 16'hFFFF);
-      e.apb.credit(7, 16'hFFFF);
-      e.apb.read_ok(REG_ERROR, value);
-      if (value != 32'h0000_0080) begin
-        fail($sformatf("ERROR reads 0x%08h after core 7's credit overflowed", value));
-      end
-      e.apb.credit(6, 5);
+    // Reset with the stream open, and an event that waits on the port from
+    // inside the reset through the sweep. Returns the beat count at release.
+    task automatic reset_and_sweep(output int unsigned mark);
+      logic [APB_ADDR_W-1:0] zero_regs[$];
+      logic [APB_DATA_W-1:0] value;
+      logic                  slverr;
+      system_event_t         held;
+      longint unsigned       accept_cycle;
 
-      // Reset in the middle of a long batch, with records leaving
-      for (int unsigned index = 0; index < 300; index++) begin
-        void'(push_event(random_event(FIRST_INSTR + $urandom_range(NUM_MAPPED - 1, 0)),
-                         index == 299, 0));
-      end
-      last_before = e.seq;
-      wait_events(80);
       e.events.flush();
       e.ctl_vif.rst_n <= 1'b0;
       e.cycles(2);
 
-      // An event waits on the port from inside the reset through the sweep
       tracker_reset();
       held = random_event(FIRST_INSTR + 5);
       void'(push_event(held, 1'b1, 0));
@@ -2065,8 +2046,13 @@
       if (value !== '0) begin
         fail($sformatf("MAP_CMD reads 0x%08h after a refused call", value));
       end
+    endtask
 
-      // Nothing from before the reset, even with maps, subscriptions and credit back
+    // Nothing from before the reset, even with maps, subscriptions and credit back
+    task automatic fresh_traffic(
+      input int unsigned     mark,
+      input longint unsigned last_before
+    );
       setup();
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
         e.apb.credit(core, 100);
@@ -2086,6 +2072,36 @@
         end
       end
       check_deliveries(1'b1, 1'b1);
+    endtask
+
+    virtual task body();
+      logic [APB_DATA_W-1:0] value;
+      longint unsigned       last_before;
+      int unsigned           mark;
+
+      tracker_reset();
+      setup();
+      fill_queues();
+
+      // Credit overflow on core 7 and a little credit for core 6. Core 7
+      // starts taking grants at once, so the second write is large too.
+      e.apb.credit(7, 16'hFFFF);
+      e.apb.credit(7, 16'hFFFF);
+      e.apb.read_ok(REG_ERROR, value);
+      if (value != 32'h0000_0080) begin
+        fail($sformatf("ERROR reads 0x%08h after core 7's credit overflowed", value));
+      end
+      e.apb.credit(6, 5);
+
+      // Reset in the middle of a long batch, with records leaving
+      for (int unsigned index = 0; index < 300; index++) begin
+        void'(push_event(random_event(FIRST_INSTR + $urandom_range(NUM_MAPPED - 1, 0)),
+                         index == 299, 0));
+      end
+      last_before = e.seq;
+      wait_events(80);
+      reset_and_sweep(mark);
+      fresh_traffic(mark, last_before);
     endtask
   endclass
 
