@@ -582,6 +582,14 @@ model:
        the waiting event accepted only after the sweep, no beat before new
        events, no beat with an earlier sequence number, and the accounting of
        ``overload``.
+   * - ``reset_rings_full``
+     - As ``reset_full``, but no core gets credit before the reset, so all
+       eight queues are full when it comes 60 events into a 200-event batch
+       on the shared slots.
+     - The model's count of records held by every core is at least 33 and no
+       beat has left before the reset. After it, the checks of
+       ``reset_full``, and ``DROPS`` and ``CONFLATIONS`` of every core at zero
+       once the sweep is over.
    * - ``kcmd_traffic``
      - 40 kernel-set loads under traffic, which switch one set between all
        +2047 and all -2048 and another between two five-tap sets, with staged

@@ -1397,6 +1397,10 @@ package tio_tb_test_pkg;
         test_reset_full reset_full = new();
         return reset_full;
       end
+      "reset_rings_full": begin
+        test_reset_rings_full reset_rings_full = new();
+        return reset_rings_full;
+      end
       "kcmd_traffic": begin
         test_kcmd_traffic kcmd_traffic = new();
         return kcmd_traffic;

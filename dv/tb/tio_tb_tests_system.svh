@@ -2105,6 +2105,63 @@
     endtask
   endclass
 
+  // Reset in an open batch while all eight queues are full. No core ever
+  // gets credit before the reset, so no queue drains.
+  class test_reset_rings_full extends test_reset_full;
+    localparam int unsigned OPEN_EVENTS = 200;
+    localparam int unsigned OPEN_ACCEPTED = 60;
+
+    function new();
+      super.new("reset_rings_full");
+    endfunction
+
+    virtual task body();
+      longint unsigned last_before;
+      int unsigned     mark;
+      int unsigned     pending;
+      int unsigned     count;
+
+      tracker_reset();
+      setup();
+      fill_queues();
+
+      // Long batch on the shared slots, which makes no job while it is open
+      for (int unsigned index = 0; index < OPEN_EVENTS; index++) begin
+        void'(push_event(random_event(FIRST_INSTR + $urandom_range(NUM_SHARED - 1, 0)),
+                         index == OPEN_EVENTS - 1, 0));
+      end
+      last_before = e.seq;
+      wait_events(OPEN_ACCEPTED);
+
+      // Every queue must still be full when the reset comes
+      if (beats.size() != 0) begin
+        fail($sformatf("%0d beats before the reset without credit", beats.size()));
+      end
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        pending = tio_model_pending(core);
+        if (pending < RING_DEPTH + 1) begin
+          fail($sformatf("core %0d holds %0d records at the reset, a full queue holds %0d", core,
+                         pending, RING_DEPTH + 1));
+        end
+      end
+      reset_and_sweep(mark);
+
+      // Counters start from zero once the sweep is over
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        read_counter(core_reg(core, CORE_DROPS), count);
+        if (count != 0) begin
+          fail($sformatf("core %0d: DROPS reads %0d after the sweep", core, count));
+        end
+        read_counter(core_reg(core, CORE_CONFLATIONS), count);
+        if (count != 0) begin
+          fail($sformatf("core %0d: CONFLATIONS reads %0d after the sweep", core, count));
+        end
+      end
+
+      fresh_traffic(mark, last_before);
+    endtask
+  endclass
+
   // Kernel-set writes while events flow, and saturation both ways
   class test_kcmd_traffic extends test_system;
     localparam int unsigned HIGH_BID = 1700;
