@@ -725,16 +725,16 @@ iterations into one signal and cover that outside the loop, as
      - ``tio_queue_mgr``
      - A job conflates into a record in the cycle in which the record leaves
        the queue.
-     - Not written yet
+     - ``grant_commit_same_slot``, ``cores_random``, ``remap_cases``
    * - ``c_drop_with_enqueue``
      - ``tio_queue_mgr``
      - A new record enqueues in the cycle that drops the oldest one.
-     - Not written yet
+     - ``drops``, ``cores_random``, ``output_buffer``
    * - ``c_reset_mid_batch_rings_full``
      - ``tio_tb_cover``
      - ``i_rst_n`` falls while a batch is open and every core holds 32 queued
        records and a staged one (see below).
-     - None
+     - ``reset_rings_full``
    * - ``c_op_update``, ``c_op_insert``, ``c_op_delete``, ``c_op_resync``
      - ``tio_shadow``
      - A mapped beat with each opcode.
@@ -773,12 +773,12 @@ iterations into one signal and cover that outside the loop, as
      - A fresh write-back holds the forward map's write port while the engine
        is in ``WRITE_NEW`` or in ``WRITE_OLD`` with a word to write, so the
        engine retries in the next cycle.
-     - None
+     - ``remap_retry``
    * - ``c_marker_and_job_same_slot``
      - ``tio_queue_mgr``
      - A marker and a job on one slot in the same period, where the marker's
        state overrides the job's.
-     - Not written yet
+     - ``remap_cases``, ``remap_back_to_back``, ``remap_full_queue``
    * - ``c_age_promote_0to1``, ``c_age_promote_1to2``,
        ``c_age_promote_2to3``
      - ``tio_egress``
@@ -796,7 +796,7 @@ iterations into one signal and cover that outside the loop, as
    * - ``c_direct_load``
      - ``tio_queue_mgr``
      - A hitting job loads the staged record directly.
-     - Not written yet
+     - ``latency`` and most other tests
    * - ``c_latency_even``, ``c_latency_odd``
      - ``tio_tb_cover``
      - A one-event batch whose beat (same ``INSTR`` and ``SEQ``) leaves within
@@ -807,11 +807,11 @@ iterations into one signal and cover that outside the loop, as
      - ``tio_counters``
      - A counter read in the cycle in which pending counter events are added
        to it.
-     - Not written yet
+     - ``counters_traffic``
    * - ``c_marker_credit_stall``
      - ``tio_coalescer_drain``
      - The drain holds a marker back for lack of marker credit.
-     - Not written yet
+     - ``remap_burst``, ``remap_mix``
 
 Staging in the other phase of the two-cycle schedule alone takes 17 or 18
 cycles, so a beat within 16 cycles of a one-event batch went through the
@@ -827,15 +827,16 @@ so without the grant rule a queue drained after an overflow could still count
 as full. The point is taken in the first reset cycle, from the values of the
 cycle before.
 
-The points marked as not written yet belong to the queue manager, the
-counters and the drain, which are being rewritten, and each comes with its
-unit. Until then ``make coverage`` reports them as not found and fails. Two
-more points are written but not reached. ``reset_full`` fills every queue,
-but it gives cores 6 and 7 credit before its reset, so only cores 0 to 5 are
-still full then. A reset in an open batch made before those credit writes
-would reach it. The remap retries need a map call whose
-forward writes meet the write-back of an instrument's first event after its
-own map call, which no test times yet.
+The queue manager has four more points that ``make coverage`` requires:
+``c_drop_write_bypass`` (a job reads the row of a record that was dropped in
+the cycle before, while the drop is written), ``c_ring_full_push`` (a new
+record for a full queue), ``c_dead_place_at_head`` (a new record for a full
+queue whose head place was left by a discarded record, which leaves without a
+drop) and ``c_marker_back_to_back`` (markers in consecutive cycles). The
+``cores_random`` and ``remap_mix`` tests reach the first two, ``remap_mix``
+and ``remap_full_queue`` the third, and ``remap_burst`` and ``remap_mix`` the
+fourth. The drain's ``c_marker_back_to_back`` has the same name, so the
+required name is taken as hit when either is.
 
 Mutants
 -------
