@@ -5,7 +5,8 @@ The coalescer (``tio_coalescer``) folds the beats of a batch into one entry
 per touched slot and hands closed batches to the drain
 (``tio_coalescer_drain``), which starts one slot job at most every two cycles
 towards the kernel and presents the job's header and any remap markers when
-the kernel result appears. The rules for batches, splits, sequence numbers
+the kernel result appears. Markers are sent only against credits for the
+queue manager's marker bank. The rules for batches, splits, sequence numbers
 and markers are in the Tioga-OBT interface specification, sections Batches
 and jobs and Remapping. This page explains how the unit keeps up with one
 event per cycle without searching a memory.
@@ -64,6 +65,10 @@ reads the two halves at different times:
      - 160 x 68
      - markers and seq of a batch
      - one cycle before each header
+   * - Flag memory
+     - 160 x 1
+     - batch opened by the entry has markers
+     - with the operand ring
 
 The first flag marks the entry at position 0, which opens its batch in ring
 order. The job flag is clear only on an entry that holds markers alone (see
@@ -110,6 +115,24 @@ beat, so they come out with the batch's first entry. A map call applies only
 at a batch boundary and the next call waits for it, so there is at most one
 such set per batch. A splitting beat that carries markers gives them to the
 new batch, and markers that came earlier stay with the batch being split off.
+
+The drain must know whether a batch has markers as soon as it reads the
+batch's first entry (see Marker credits), and the batch queue is read far too
+late for that. So a third memory beside the rings, the flag memory, holds
+one bit per ring entry and is read together with the operand ring. The entry
+that opens a batch (a marker entry, or the first entry of a list) writes its
+flag when it is allocated, set if its beat carries markers. Markers held in
+``mark_open_r`` set the flag of the open batch's first entry
+(``open_first_r``) when they arrive. A beat either opens a batch or brings
+such markers, never both, so the memory needs one write port. Flags of the
+other entries are never written, and the drain ignores them. The writes are
+made one cycle after the lookup to keep the compare off them, and they still
+land a cycle before the batch can be read.
+
+For example, a batch touches slot 41 (entry 17, flag cleared) and slot 7
+(entry 18, flag cleared), and then a beat on slot 7 brings an enter marker.
+The marker goes into ``mark_open_r`` and sets the flag of entry 17, so the
+drain knows from entry 17 that the batch needs a credit.
 
 Pipeline
 --------
@@ -160,6 +183,33 @@ of a batch are presented with its first entry, so they come after every
 header of the batches before it. When a marker and a header share a cycle,
 the marker applies first (Tioga-OBT design, section Streams between units).
 
+Marker credits
+~~~~~~~~~~~~~~
+
+The queue manager keeps markers in a bank of two entries until every core
+has applied them, and pulses ``o_mark_free`` each time an entry retires. The
+drain holds one credit per free bank entry in ``credit_r``, two after reset,
+and ``i_mark_free`` gives one back. A batch with markers takes a credit when
+its first entry leaves the read register, that is when the entry's flag and
+first bit are both set, or when it is bypassed. While ``credit_r`` is zero,
+such an entry stays in the read register, no further read is issued and no
+job starts, so it and every entry behind it wait. The operand ring and the
+flag memory keep their outputs while they are not read, which holds the
+entry without a copy. Entries ahead of it have already left.
+
+The credit is taken in the drain, not when the marker reaches the queue
+manager, because the marker needs another ``KERNEL_LATENCY`` cycles on the
+header timeline and one in the matcher before it gets to the bank. Taking it
+early means that markers on that path are always paid for. A returned credit
+is used from the next cycle, so that the bank's retire logic does not reach
+the read enable.
+
+Markers can therefore leave in consecutive cycles, for example two marker
+entries read back to back. In ``remap_burst``, twelve marker entries behind a
+64-job batch reach the queue manager in back-to-back pairs, one pair every
+ten or eleven cycles, which is the round trip of a credit when the cores
+are idle.
+
 Ring entries are freed as the header side reads them. A batch queue entry is
 freed when the first entry of the following batch is read, because only then
 is it certain that the batch's last header has been read.
@@ -172,7 +222,8 @@ result, in the cycle of the ring write (cycle 4 of the latency budget). The
 batch must close on a mapped beat on its only slot without splitting, so the
 shadow result is the slot's final state. The drain is idle when it has no
 ready entry, has no read data in this cycle and started no job in the
-previous cycle. The bypass moves both pointers past the entry and sends a
+previous cycle. A batch with markers (``p2_bypass_mark_r``) is not bypassed
+without a credit, and its entry is read from the ring once a credit returns. The bypass moves both pointers past the entry and sends a
 token like any other job, so the header side does not see the difference.
 
 Flow control
@@ -225,6 +276,9 @@ Ports
    * - ``o_mark_valid``, ``o_mark``
      - out
      - Remap markers, ahead of a header in the same cycle
+   * - ``i_mark_free``
+     - in
+     - Pulse for each marker bank entry that the queue manager retires
    * - ``o_split_count``
      - out
      - Batches split at the 65th slot, wrapping at 2^32
@@ -260,10 +314,10 @@ Registers
      - 0
      - Markers of the open batch
    * - ``p1_*``, ``p2_*``
-     - 24, 23
+     - 36, 24
      - valid bits 0
      - Ring write, ready pointer and bypass of the beat, aligned with
-       ``i_upd``
+       ``i_upd``, the flag write and whether a bypassed batch has markers
    * - ``ring_used_r``, ``desc_used_r``
      - 8 each
      - 0
@@ -276,6 +330,10 @@ Registers
      - 8 each
      - 0
      - Drain read pointer, end of the closed entries
+   * - ``credit_r``
+     - 2
+     - 2
+     - Free marker bank entries not yet taken
    * - ``hint_valid_r``, ``hint_idx_r``
      - 1, 8
      - 0, none
@@ -302,12 +360,28 @@ batch, that reads only touch closed entries, that a bypass takes exactly the
 entry being closed, and that the header side's pointer matches the entry the
 token came from.
 
+For the markers, the coalescer checks that no beat needs two flag writes.
+The drain checks that ``credit_r`` stays between zero and two, that no
+credit is taken at zero and none returned at two, that a held entry issues
+no read and no bypass, and that a credit taken is followed by a marker at the
+output exactly ``KERNEL_LATENCY`` cycles later, and every marker is preceded
+by such a credit. Independently of the credit logic, it counts the markers sent and
+not yet freed, and checks that a marker never leaves while two are
+outstanding and that no free pulse arrives while none is. The cover
+properties ``c_marker_credit_stall`` (a flagged entry waits for a credit) and
+``c_marker_back_to_back`` (markers in consecutive cycles) show that both
+cases occur.
+
 Size and timing
 ---------------
 
-Synthesis of the unit alone on ASAP7 at the slow corner gives 4,874 standard
-cells (920 flops) beside 21 register-file macros. The same unit with a
-two-entry list gave 1,522 cells, so the 64-entry list with its compare and
-write enables costs about 3,350 cells, some 52 per entry. The worst path runs from the beat through the list compare into
-the batch queue pointer and meets 2.56 ns with about 0.3 ns to spare, with the
-block's input delay of 0.5 ns on the unit's ports.
+Synthesis of the unit alone on ASAP7 at the slow corner (``make synth`` with
+``SYNTH_TOP=tio_coalescer``) gives 4,804 standard cells (905 flops) beside
+23 register-file macros. The same run without the marker credits gave 4,723
+cells and 21 macros. With the flags in flops instead of the flag memory it
+gave 5,657 cells, which is why two macros hold 160 bits. An earlier run with
+a two-entry list gave 1,522 cells, so the 64-entry list with its compare and
+write enables costs about 3,350 cells, some 52 per entry. The worst path runs
+from the beat through the list compare into the batch queue pointer and meets
+2.56 ns with 0.30 ns to spare by the synthesis estimate of the layout, with
+the block's input delay of 0.5 ns on the unit's ports.

@@ -12,8 +12,8 @@ specification alone and never looks inside the block. The clock runs at
 Every input is driven with a nonblocking assignment just after a rising edge,
 and a single monitor samples all ports at the rising edge. Each cycle the
 monitor reports to the model, in this order, the reset, a handshake on the
-event stream, a completed APB transfer, a handshake on the delivery stream and
-the four ``o_arb_`` outputs. The model checks every beat, read value,
+event stream, the setup phase of an APB transfer, a completed APB transfer, a
+handshake on the delivery stream and the four ``o_arb_`` outputs. The model checks every beat, read value,
 ``PSLVERR`` and arbitration decision as they happen and prints an ``ERROR``
 line on a mismatch.
 
@@ -149,7 +149,8 @@ would have taken.
        subscribed and had a hit (or the resync flag). ``CONFLATED`` is 0 when
        that job is the one the beat carries and 1 when it is an earlier one.
    * - ``D``
-     - d_J of the job, with ``J`` as the core's ``CFG`` held at the grant.
+     - d_J of the job, with ``J`` as the core's ``CFG`` held in the grant
+       cycle. A ``CFG`` write that completes in the grant cycle is not seen.
    * - ``SEQ``
      - Strictly increasing per core and instrument.
    * - Bits 127:126, ``o_m_tlast``
@@ -167,9 +168,10 @@ Free orderings
 ~~~~~~~~~~~~~~
 
 Where the specification leaves an order free, the model accepts every outcome
-that the order allows. A job counts as "in flight" from the cycle before its
-batch closed until a grant of a beat carrying it or a later job, and at most
-1,024 cycles.
+that the order allows. A job counts as "in flight" from the cycle after its
+batch's closing handshake until a grant of a beat carrying it or a later job,
+and at most 1,024 cycles. A configuration write that completes in the closing
+cycle or earlier must therefore be seen by the job.
 
 .. list-table::
    :header-rows: 1
@@ -186,8 +188,6 @@ batch closed until a grant of a beat carrying it or a later job, and at most
      - Any version of the set's weights held from the cycle before the
        batch's first event until the end of the flight, the same version for
        both sides. A mix of old and new weights is an error.
-   * - ``J`` written close to a grant
-     - ``J`` held in the cycle before, of or after the grant.
    * - Queue drop
      - A beat with ``RESYNC`` set and an all-ones mask but no enter marker
        before it, if the core could have held 32 other pending records when
@@ -204,21 +204,23 @@ batch closed until a grant of a beat carrying it or a later job, and at most
      - Set from 3 to 511 cycles after the last reset cycle and clear from 518
        cycles on. A ``SUB`` or ``RMAP`` access without ``PSLVERR`` must
        not complete in the first range.
-   * - ``UNMAPPED``, ``SPLITS``
-     - Any value that the count had in the last 32 cycles.
    * - ``CREDIT`` read
      - The count at the end of the read's cycle or of one of the three
        cycles before.
    * - ``o_arb_credit``
      - Exactly count not zero, except that a write that lifts a count from
        zero may show one cycle late.
-   * - ``PRIO`` written close to a grant
-     - A pick made with the old ``PRIO`` during two cycles after the write.
 
-``DROPS`` and ``CONFLATIONS`` are checked against bounds. The lower bound
-counts the drops and conflations that the delivered beats prove. The upper
-bound counts the records that could have been dropped and the jobs that met a
-possibly pending record. A configuration or kernel write while jobs may be in
+A counter read returns the events counted before the read's setup cycle
+(interface specification, section Counter reads), so the model keeps the
+cycle of every recent step of a count. ``UNMAPPED`` and ``SPLITS`` are exact,
+with an unmapped event accepted in cycle t counted in t + 2 and a split in
+t + 3. ``DROPS`` and ``CONFLATIONS`` are checked against bounds. The lower
+bound counts the drops and conflations that the delivered beats prove and
+whose grant came before the setup cycle. The upper bound counts the records
+that could have been dropped and the jobs that met a possibly pending record,
+among the jobs whose batch closed at least two cycles before the setup
+cycle. A configuration or kernel write while jobs may be in
 flight makes the upper bound unknown for the affected cores until the next
 reset, and only the lower bound is checked from then on.
 
@@ -235,7 +237,8 @@ The arbiter model is exact. Every cycle out of reset it forms the requests
 from ``o_arb_staged`` and ``o_arb_credit``, computes each core's effective
 priority from ``PRIO`` and its wait count, and checks that ``o_arb_grant``
 names the core that the rule of the specification picks, or is zero when
-``o_arb_room`` is clear or nobody requests. It then advances the wait counts
+``o_arb_room`` is clear or nobody requests. A ``PRIO`` write takes part in the
+picks from the cycle after the one in which it completes. It then advances the wait counts
 and the pointer of the granted priority with the grant that was seen, so that
 one fault is reported once. Credit counts follow ``CREDIT`` writes and grants,
 a write and a grant in the same cycle both apply, and a sum above 65,535
@@ -260,8 +263,8 @@ Limits
   can pass while the model's bound is at 32 or above.
 * ``o_arb_staged`` is checked only through the grants and beats that follow
   from it.
-* The timing of ``MAP_BUSY``, ``STATUS.INIT`` and the event counters is
-  checked within the windows above, and the latency and rate targets are left
+* The timing of ``MAP_BUSY`` and ``STATUS.INIT`` is checked within the
+  windows above, and the latency and rate targets are left
   to the testbench.
 * Register histories keep the last eight values. A job in flight across more
   writes than that sees the register as unknown.
@@ -274,9 +277,9 @@ Self-test
 cases and, for most of them, a wrong variant that the model must report. The
 cases cover each opcode's row change and mask, a five-tap kernel worked by
 hand at ``J`` = 1 and 4, saturation at both ends, conflation, interest and
-threshold hits, the boundary rule and markers, drops, a split batch, kernel
-writes in flight, arbitration with aging, credit overflow and an undelivered
-record. It builds and runs from the repository root::
+threshold hits, the boundary rule and markers, drops, the cycle up to which
+``UNMAPPED`` counts, a split batch, kernel writes in flight, arbitration with
+aging, credit overflow and an undelivered record. It builds and runs from the repository root::
 
    mkdir -p build
    gcc -O2 -Wall -Wextra -o build/tio_model_test dv/model/tio_model.c \
@@ -579,6 +582,14 @@ model:
        the waiting event accepted only after the sweep, no beat before new
        events, no beat with an earlier sequence number, and the accounting of
        ``overload``.
+   * - ``reset_rings_full``
+     - As ``reset_full``, but no core gets credit before the reset, so all
+       eight queues are full when it comes 60 events into a 200-event batch
+       on the shared slots.
+     - The model's count of records held by every core is at least 33 and no
+       beat has left before the reset. After it, the checks of
+       ``reset_full``, and ``DROPS`` and ``CONFLATIONS`` of every core at zero
+       once the sweep is over.
    * - ``kcmd_traffic``
      - 40 kernel-set loads under traffic, which switch one set between all
        +2047 and all -2048 and another between two five-tap sets, with staged
@@ -596,16 +607,245 @@ model:
      - Tracker only.
 
 The eight-core tests above cover arbitration, aging, credit overflow and
-drops with several cores. Configuration writes other than kernel sets and
-subscriptions are not made during traffic by any test yet.
+drops with several cores.
+
+Register and remap traffic
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests use the feeder and tracker of the system tests and meet register
+accesses or map calls with traffic in ways the tests above do not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks besides the model and the tracker
+   * - ``regs_traffic``
+     - 12,000 events at full rate on 40 instruments and eight cores. About
+       every ten cycles one of cores 0 to 6 gets a new random ``INTEREST``,
+       ``CFG`` (``J`` and ``PRIO``) or ``THRESHOLD``, with thresholds near
+       the size of d_J. Core 7 has no credit and holds a staged record while
+       its ``J`` is changed once or twice, and then gets one credit, in 16
+       rounds.
+     - ``D`` of each core 7 beat is d_J of its job with the last ``J``
+       written. ``D`` of every beat whose core kept its ``J`` for 64 cycles
+       before the beat, at least 500 of them.
+   * - ``remap_retry``
+     - 108 calls map(B, s), each meeting the first event of an instrument C
+       whose slot was just entered, so that C's map word is written back in
+       the cycle after its handshake. B goes to a free slot, or to the slot
+       of an instrument A in another word, which the engine writes a few
+       cycles after B's word. C sits in the word that the engine writes or
+       in another word of the same bank. The calls are written at an idle
+       stream with C's event 0 to 14 cycles after the write, or into an open
+       batch with C's event 1 to 12 cycles after its close. The timing comes
+       from the ingress design page (section Remap engine).
+     - C's event at each offset from 0 to 14 for all four kinds. Events of
+       B, of C again and of A (now unmapped) after each call, every beat
+       with ``D``, the accounting of ``overload``, ``UNMAPPED`` and ``RMAP``
+       of every slot used.
+   * - ``counters_traffic``
+     - 12,000 events on 150 slots and 12 unmapped instruments, with a batch
+       of 65 to 76 slots every 1,500 events. Cores 4 and 5 get a few credits
+       at a time, and cores 6 and 7 none until the traffic has ended, so
+       they drop and conflate. A second thread reads a random counter every
+       few cycles, a third of the time two to four times back to back.
+     - Exactly one wait state on every counter read, and no counter read
+       below an earlier read of it. At rest, ``UNMAPPED`` and ``SPLITS``
+       equal the tracker's counts, and ``DROPS`` and ``CONFLATIONS`` of cores
+       6 and 7 equal a replay of their queue over the job order, both non
+       zero. After the drain, the accounting of ``overload``.
+   * - ``kset_traffic``
+     - 10,000 events at full rate on 64 slots spread over all eight kernel
+       sets. A second thread reads the three words of every set in turn,
+       some of them two or three times back to back. From the first third of
+       the events on, a third thread loads a random set every 100 to 300
+       cycles and reads it back at once.
+     - Every read equal to the weights of the last ``KCMD`` write completed
+       before it, with exactly one wait state, at least ten loads under
+       traffic, ``o_s_tready`` high throughout and the accounting of
+       ``overload``.
+   * - ``remap_mix``
+     - 160 instruments mapped and 40 spare, every slot subscribed by all
+       eight cores, cores 0 to 2 with ample credit, 3 to 5 with a trickle
+       and 6 and 7 with none until the end. Thirteen rounds in random order
+       of one to four calls at an idle stream, one to three calls under
+       traffic, or two to four batches of 64 slots followed at once by one
+       to six calls at an idle stream while the drain works through them
+       (with a batch over the called instruments right after the calls in
+       every other such round). Three seeds.
+     - Tracker checks with ``D`` and ``RMAP`` of every slot.
+
+Cover points
+------------
+
+The corner cases of the test plan are also written as cover points, so that a
+change to a test or to the design that keeps a test from reaching its case
+shows up. An event inside a unit is a ``cover property`` among the assertions
+at the end of that unit's module. An event seen at the ports or in the
+reference model is a ``cover property`` of the testbench module
+``tio_tb_cover``, which ``tb`` instantiates next to the block. The file
+``dv/coverage/cover_points.txt`` lists the names that the top-level tests must
+hit.
+
+``make coverage`` builds ``tb`` in Verilator with ``--coverage-user``, runs
+every top-level test of the test list, merges the runs that pass and prints
+each cover point with the number of cycles in which it held. It fails when a
+listed name has a count of zero, and also when the name does not occur in the
+build at all, for example after a cover property was renamed.
+
+Verilator 5.052 limits how the points can be written. A covergroup's
+``get_coverage()`` returns 0 and ``binsof`` is ignored, so a covergroup may
+use plain bins and crosses only. A cover property inside a generate loop is
+reported once for all iterations under a mangled name, so we OR the
+iterations into one signal and cover that outside the loop, as
+``tio_egress`` does for aging.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 15 40 18
+
+   * - Cover point
+     - Module
+     - Event
+     - Reached by
+   * - ``c_insert0_update15_batch``
+     - ``tio_tb_cover``
+     - An insert at level 0 and an update at level 15 on the same instrument
+       and side, in either order, accepted in one batch.
+     - ``insert0_update15``
+   * - ``c_back_to_back_row``
+     - ``tio_shadow``
+     - A mapped beat takes its own side's row from the beat one cycle ahead,
+       which writes that row in this beat's read cycle.
+     - ``back_to_back``
+   * - ``c_conflate_on_dequeue``
+     - ``tio_queue_mgr``
+     - A job conflates into a record in the cycle in which the record leaves
+       the queue.
+     - ``grant_commit_same_slot``, ``cores_random``, ``remap_cases``
+   * - ``c_drop_with_enqueue``
+     - ``tio_queue_mgr``
+     - A new record enqueues in the cycle that drops the oldest one.
+     - ``drops``, ``cores_random``, ``output_buffer``
+   * - ``c_reset_mid_batch_rings_full``
+     - ``tio_tb_cover``
+     - ``i_rst_n`` falls while a batch is open and every core holds 32 queued
+       records and a staged one (see below).
+     - ``reset_rings_full``
+   * - ``c_op_update``, ``c_op_insert``, ``c_op_delete``, ``c_op_resync``
+     - ``tio_shadow``
+     - A mapped beat with each opcode.
+     - ``opcodes``
+   * - ``c_insert_level15``, ``c_delete_level15``
+     - ``tio_shadow``
+     - A mapped insert or delete at level 15.
+     - ``opcodes``
+   * - ``c_split_65th_slot``
+     - ``tio_coalescer``
+     - A mapped beat touches a 65th slot and splits its batch.
+     - ``multi_slot``, ``reset_full``
+   * - ``c_remap_new``
+     - ``tio_remap``
+     - map(B, s) with s free and B unmapped, seen when the call's own word is
+       written. The five remap points are all taken in that cycle.
+     - Every test that maps
+   * - ``c_remap_replace``
+     - ``tio_remap``
+     - map(B, s) with s held by another instrument.
+     - ``remap_cases``, ``remap_back_to_back``
+   * - ``c_remap_move``
+     - ``tio_remap``
+     - map(B, s) with B in another slot.
+     - ``remap_move``, ``remap_cases``
+   * - ``c_remap_kset_only``
+     - ``tio_remap``
+     - map(B, s) with B already in s.
+     - ``remap_cases``
+   * - ``c_remap_unmap``
+     - ``tio_remap``
+     - unmap(B) with B mapped.
+     - ``remap_cases``, ``unmapped``
+   * - ``c_remap_retry_new``, ``c_remap_retry_old``
+     - ``tio_remap``
+     - A fresh write-back holds the forward map's write port while the engine
+       is in ``WRITE_NEW`` or in ``WRITE_OLD`` with a word to write, so the
+       engine retries in the next cycle.
+     - ``remap_retry``
+   * - ``c_marker_and_job_same_slot``
+     - ``tio_queue_mgr``
+     - A marker and a job on one slot in the same period, where the marker's
+       state overrides the job's.
+     - ``remap_cases``, ``remap_back_to_back``, ``remap_full_queue``
+   * - ``c_age_promote_0to1``, ``c_age_promote_1to2``,
+       ``c_age_promote_2to3``
+     - ``tio_egress``
+     - A core that requested without a grant moves up one effective priority
+       level with ``PRIO`` unchanged.
+     - ``arbitration``
+   * - ``c_credit_saturate``
+     - ``tio_egress``
+     - A credit sum above 65,535 saturates.
+     - ``arbitration``, ``reset_full``
+   * - ``c_out_buffer_full_stalled``
+     - ``tio_egress``
+     - Four beats in the output buffer with ``i_m_tready`` low.
+     - ``output_buffer``
+   * - ``c_direct_load``
+     - ``tio_queue_mgr``
+     - A hitting job loads the staged record directly.
+     - ``latency`` and most other tests
+   * - ``c_latency_even``, ``c_latency_odd``
+     - ``tio_tb_cover``
+     - A one-event batch whose beat (same ``INSTR`` and ``SEQ``) leaves within
+       16 cycles of the closing handshake, with the handshake in an even or
+       an odd cycle counted from the first cycle out of reset.
+     - ``latency``
+   * - ``c_counter_read_at_flush``
+     - ``tio_counters``
+     - A counter read in the cycle in which pending counter events are added
+       to it.
+     - ``counters_traffic``
+   * - ``c_marker_credit_stall``
+     - ``tio_coalescer_drain``
+     - The drain holds a marker back for lack of marker credit.
+     - ``remap_burst``, ``remap_mix``
+
+Staging in the other phase of the two-cycle schedule alone takes 17 or 18
+cycles, so a beat within 16 cycles of a one-event batch went through the
+direct load, which is why the two latency points stand for that path in both
+phases.
+
+For ``c_reset_mid_batch_rings_full`` the testbench asks the model for each
+core's count of records that may be pending, staged one included
+(``tio_model_pending()``), in every cycle out of reset. A core counts as full
+when that count is at least 33 and the core has had no grant since the count
+was last zero. The count keeps records that a possible drop may have removed,
+so without the grant rule a queue drained after an overflow could still count
+as full. The point is taken in the first reset cycle, from the values of the
+cycle before.
+
+The queue manager has four more points that ``make coverage`` requires:
+``c_drop_write_bypass`` (a job reads the row of a record that was dropped in
+the cycle before, while the drop is written), ``c_ring_full_push`` (a new
+record for a full queue), ``c_dead_place_at_head`` (a new record for a full
+queue whose head place was left by a discarded record, which leaves without a
+drop) and ``c_marker_back_to_back`` (markers in consecutive cycles). The
+``cores_random`` and ``remap_mix`` tests reach the first two, ``remap_mix``
+and ``remap_full_queue`` the third, and ``remap_burst`` and ``remap_mix`` the
+fourth. The drain's ``c_marker_back_to_back`` has the same name, so the
+required name is taken as hit when either is.
 
 Mutants
 -------
 
-``make mutants`` checks that the tests notice small faults in the RTL. Each
-row of ``dv/mutants/table.csv`` holds one fault as the old and the new text of
-one line, with the unit, the operator and the test that should catch it. The
-runner in ``tools/`` copies the project, changes that line in the copy and
+``make mutants`` checks that the tests notice small faults in the RTL. The
+faults are deliberate test bugs. They are applied only to a copy of the RTL
+and are never a switch in the design. Each row of ``dv/mutants/table.csv``
+holds one fault as the old and the new text of one line, with the unit, the
+operator and the test that should catch it. The runner in ``tools/`` copies the project, changes that line in the copy and
 runs the test in the event-driven simulator. A failing test is a kill, whether
 the model, a check of the test, an assertion or the cycle watchdog reports it.
 A build error or a wall-clock time-out is not. Every named test must first pass
@@ -629,21 +869,53 @@ drop a term, swap ``+`` and ``-``.
 
 The table is committed before any run. A row leaves it only when its line no
 longer builds or is gone, and later draws only add rows. The runner follows a
-line that moved as long as its old text occurs exactly once in the file. The
-first draw (``--count 30 --seed 1``) gave M001 to M030. M020 and M025 left the
-table when the forward map entries and the subscription write path were
-rewritten, and M031 and M032 replaced them as datapath rows of the same two
-units (``--count 2 --seed 2 --units ingress queue_mgr --kind data``).
+line that moved as long as its old text occurs exactly once in the file. Where
+the text occurs more than once, the line number in the table must be right,
+so it is updated whenever the RTL above the line changes.
+
+The first draw (``--count 30 --seed 1``) gave M001 to M030. Two rows have
+left the table since, each with a replacement drawn in the same unit and
+group, and a third draw added one more row.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 50 40
+
+   * - Row
+     - Why it left
+     - Replacement
+   * - M020
+     - The forward map entries were rewritten and its line was gone.
+     - M032 (``--count 2 --seed 2 --units ingress queue_mgr --kind data``)
+   * - M025
+     - The subscription write path was rewritten and its line was gone.
+     - M031, from the same draw as M032
+
+When the queue manager's lane was rewritten, the tail pointer sum of M031
+stayed, with one space less of alignment, so its row keeps the same fault
+with the old text respaced. It had been taken for gone at first, and a draw
+(``--count 1 --seed 3 --units queue_mgr --kind data``) added M033 in its
+place. M033 stays, so the table holds 31 rows. After the lane, the register
+unit and the drain were restructured, twelve rows stood at other lines and were given their new line numbers, with the old
+and new text unchanged. The text of M003 (``if (o_kset_wr_valid)``) now
+occurs twice in the register unit, and its row points at the one that updates
+the kernel command register, as before. Every test named in the table is
+still in the test list.
 
 A survivor gets a test that kills it, an equivalence proof, or one of at most
 two waivers with a reason. For an equivalent mutant the test column reads
 ``eqy`` and ``dv/mutants/proofs/<id>.eqy`` proves the changed module equal to
 the original, reading the original as ``gold/`` and the copy as ``gate/``.
 The signal that the fault changes is left unmatched, so the proof compares
-everything that uses it.
+everything that uses it. Since the counters left the register unit, the M019
+proof also reads the counter block and the memory wrapper. The register-file
+macros are black boxes on both sides, and the wrapper's range checks are left
+out. To make sure the proof still sees the offset, we changed the mutant to
+subtract 4 instead of 0x1000, and that version failed on ``o_rmap_slot``.
 
 The first run killed 24 of the 30 rows. Each of the six survivors was then run
-against every test of the list.
+against every test of the list. After the restructuring one row that had been
+killed survived, and it was run against every test in the same way.
 
 .. list-table::
    :header-rows: 1
@@ -652,6 +924,16 @@ against every test of the list.
    * - Row
      - Fault
      - Outcome
+   * - M006
+     - The matcher's marker valid resets to 1.
+     - In the first cycle after reset the matcher passes on whatever marker
+       the drain's sequence memory last read. ``reset_traffic`` killed it
+       before the restructuring and no longer does. From a random start the
+       stale marker has random valid bits, so the queue manager takes a
+       marker and later frees a bank entry that the drain never sent. The
+       drain's credit assertion reports the extra free.
+       ``smoke_random_init`` kills it (also ``random_init``), and no other
+       test of the list does.
    * - M013
      - The shadow writes back a row for an unmapped beat.
      - The beat writes the row that its map entry names (slot 0 for an empty
@@ -683,6 +965,28 @@ against every test of the list.
        interface specification leaves the stall point free (section Errors
        and limits).
 
-With the table as committed, the run ends with 27 rows killed, 2 proved
-equivalent and 1 waived, in about 4.5 minutes with four jobs on a loaded
-machine. No mutant showed a fault in the design.
+With the table as committed, ``make mutants NPROC=4`` gives these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Result
+     - Rows
+     - Rows by id
+   * - Killed by the named test
+     - 28
+     - All other rows
+   * - Proved equivalent
+     - 2
+     - M016, M019
+   * - Waived
+     - 1
+     - M030
+   * - Survived
+     - 0
+     -
+
+The run took 122 s of wall time with four jobs while the machine's load
+average was about 8, and no mutant showed a fault in the design. M031 was run
+on its own afterwards and ``qm_unit_1`` killed it.

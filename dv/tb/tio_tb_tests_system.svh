@@ -92,6 +92,7 @@
     system_job_t     jobs[longint unsigned];
     longint unsigned last_job_seq[NUM_INSTR];
     int unsigned     slot_jobs[NUM_SLOTS];
+    int unsigned     job_slots[$];
     int unsigned     job_count;
     longint unsigned unmapped_events;
     int unsigned     splits;
@@ -168,6 +169,7 @@
         rate_ring[place] = 1'b0;
       end
       touched.delete();
+      job_slots.delete();
       jobs.delete();
       changes.delete();
       plans.delete();
@@ -260,6 +262,7 @@
         jobs[job_key(instr, seq)]   = job;
         last_job_seq[instr]         = seq;
         slot_jobs[touched[index]]  += 1;
+        job_slots.push_back(touched[index]);
         job_count                  += 1;
         touched_flag[touched[index]] = 1'b0;
       end
@@ -1922,8 +1925,8 @@
     localparam int unsigned NUM_SHARED = 40;
     localparam int unsigned FIRST_INSTR = 600;
 
-    function new();
-      super.new("reset_full", 100, 200, 200_000);
+    function new(input string name = "reset_full");
+      super.new(name, 100, 200, 200_000);
     endfunction
 
     task automatic setup();
@@ -1948,21 +1951,10 @@
       end
     endfunction
 
-    virtual task body();
-      logic [APB_ADDR_W-1:0] zero_regs[$];
-      logic [APB_DATA_W-1:0] value;
-      logic                  slverr;
-      system_event_t         held;
-      longint unsigned       last_before;
-      longint unsigned       accept_cycle;
-      longint unsigned       target;
-      int unsigned           mark;
-      int unsigned           count;
+    // Forty slots for every core without credit: staged, 32 queued, 7 dropped
+    task automatic fill_queues();
+      int unsigned count;
 
-      tracker_reset();
-      setup();
-
-      // Forty slots for every core without credit: staged, 32 queued, 7 dropped
       touch_range(0, NUM_SHARED);
       for (int unsigned index = 0; index < 10; index++) begin
         void'(push_event(random_event(FIRST_INSTR + 3 * index), 1'b0, 0));
@@ -1977,29 +1969,21 @@
           fail($sformatf("core %0d: DROPS reads %0d with a full queue", core, count));
         end
       end
+    endtask
 
-      // Credit overflow on core 7 and a little credit for core 6. Core 7
-      // starts taking grants at once, so the second write is large too.
-      e.apb.credit(7, 16'hFFFF);
-      e.apb.credit(7, 16'hFFFF);
-      e.apb.read_ok(REG_ERROR, value);
-      if (value != 32'h0000_0080) begin
-        fail($sformatf("ERROR reads 0x%08h after core 7's credit overflowed", value));
-      end
-      e.apb.credit(6, 5);
+    // Reset with the stream open, and an event that waits on the port from
+    // inside the reset through the sweep. Returns the beat count at release.
+    task automatic reset_and_sweep(output int unsigned mark);
+      logic [APB_ADDR_W-1:0] zero_regs[$];
+      logic [APB_DATA_W-1:0] value;
+      logic                  slverr;
+      system_event_t         held;
+      longint unsigned       accept_cycle;
 
-      // Reset in the middle of a long batch, with records leaving
-      for (int unsigned index = 0; index < 300; index++) begin
-        void'(push_event(random_event(FIRST_INSTR + $urandom_range(NUM_MAPPED - 1, 0)),
-                         index == 299, 0));
-      end
-      last_before = e.seq;
-      wait_events(80);
       e.events.flush();
       e.ctl_vif.rst_n <= 1'b0;
       e.cycles(2);
 
-      // An event waits on the port from inside the reset through the sweep
       tracker_reset();
       held = random_event(FIRST_INSTR + 5);
       void'(push_event(held, 1'b1, 0));
@@ -2062,8 +2046,13 @@
       if (value !== '0) begin
         fail($sformatf("MAP_CMD reads 0x%08h after a refused call", value));
       end
+    endtask
 
-      // Nothing from before the reset, even with maps, subscriptions and credit back
+    // Nothing from before the reset, even with maps, subscriptions and credit back
+    task automatic fresh_traffic(
+      input int unsigned     mark,
+      input longint unsigned last_before
+    );
       setup();
       for (int unsigned core = 0; core < NUM_CORES; core++) begin
         e.apb.credit(core, 100);
@@ -2083,6 +2072,93 @@
         end
       end
       check_deliveries(1'b1, 1'b1);
+    endtask
+
+    virtual task body();
+      logic [APB_DATA_W-1:0] value;
+      longint unsigned       last_before;
+      int unsigned           mark;
+
+      tracker_reset();
+      setup();
+      fill_queues();
+
+      // Credit overflow on core 7 and a little credit for core 6. Core 7
+      // starts taking grants at once, so the second write is large too.
+      e.apb.credit(7, 16'hFFFF);
+      e.apb.credit(7, 16'hFFFF);
+      e.apb.read_ok(REG_ERROR, value);
+      if (value != 32'h0000_0080) begin
+        fail($sformatf("ERROR reads 0x%08h after core 7's credit overflowed", value));
+      end
+      e.apb.credit(6, 5);
+
+      // Reset in the middle of a long batch, with records leaving
+      for (int unsigned index = 0; index < 300; index++) begin
+        void'(push_event(random_event(FIRST_INSTR + $urandom_range(NUM_MAPPED - 1, 0)),
+                         index == 299, 0));
+      end
+      last_before = e.seq;
+      wait_events(80);
+      reset_and_sweep(mark);
+      fresh_traffic(mark, last_before);
+    endtask
+  endclass
+
+  // Reset in an open batch while all eight queues are full. No core ever
+  // gets credit before the reset, so no queue drains.
+  class test_reset_rings_full extends test_reset_full;
+    localparam int unsigned OPEN_EVENTS = 200;
+    localparam int unsigned OPEN_ACCEPTED = 60;
+
+    function new();
+      super.new("reset_rings_full");
+    endfunction
+
+    virtual task body();
+      longint unsigned last_before;
+      int unsigned     mark;
+      int unsigned     pending;
+      int unsigned     count;
+
+      tracker_reset();
+      setup();
+      fill_queues();
+
+      // Long batch on the shared slots, which makes no job while it is open
+      for (int unsigned index = 0; index < OPEN_EVENTS; index++) begin
+        void'(push_event(random_event(FIRST_INSTR + $urandom_range(NUM_SHARED - 1, 0)),
+                         index == OPEN_EVENTS - 1, 0));
+      end
+      last_before = e.seq;
+      wait_events(OPEN_ACCEPTED);
+
+      // Every queue must still be full when the reset comes
+      if (beats.size() != 0) begin
+        fail($sformatf("%0d beats before the reset without credit", beats.size()));
+      end
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        pending = tio_model_pending(core);
+        if (pending < RING_DEPTH + 1) begin
+          fail($sformatf("core %0d holds %0d records at the reset, a full queue holds %0d", core,
+                         pending, RING_DEPTH + 1));
+        end
+      end
+      reset_and_sweep(mark);
+
+      // Counters start from zero once the sweep is over
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        read_counter(core_reg(core, CORE_DROPS), count);
+        if (count != 0) begin
+          fail($sformatf("core %0d: DROPS reads %0d after the sweep", core, count));
+        end
+        read_counter(core_reg(core, CORE_CONFLATIONS), count);
+        if (count != 0) begin
+          fail($sformatf("core %0d: CONFLATIONS reads %0d after the sweep", core, count));
+        end
+      end
+
+      fresh_traffic(mark, last_before);
     endtask
   endclass
 
