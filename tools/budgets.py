@@ -21,11 +21,11 @@ BUDGET_LINE = re.compile(
     r"^set_(input|output)_delay -(max|min) (\S+) -clock (clk_io|clk -add_delay) \[get_ports \{(\S+)\}\]$")
 
 
-# A path through a unit from port to port is counted at twice its time in
-# synthesis. The midpoints leave such a path no more than the time counted
-# for it, and the wires to its two ports are not in the synthesis estimate
-# (53 ps there and 98 ps in the layout of tio_coalescer).
-THROUGH_FACTOR = 2.0
+# A path through a unit from port to port is counted with 50 ps more than
+# its time in synthesis, for the wires to its two ports, which the synthesis
+# estimate leaves out (53 ps there and 98 ps in the layout of tio_coalescer).
+# The midpoints leave such a path no more than the time counted for it.
+THROUGH_WIRES = 50.0
 
 
 class BudgetError(Exception):
@@ -256,23 +256,26 @@ class Boundaries:
 
 # Unit timing
 
-def read_times(path, period):
-    """Spent time of each port bit, registered paths alone and with paths through."""
-    registered, any_path, through = {}, {}, {}
-    with open(path, encoding="utf-8") as handle:
-        for number, line in enumerate(handle, 1):
-            words = line.split()
-            if not words:
-                continue
-            if words[0] in ("any", "registered") and len(words) == 3:
-                slack = float(words[2])
-                spent = None if slack > 1e29 else period - slack
-                (registered if words[0] == "registered" else any_path)[words[1]] = spent
-            elif words[0] == "through" and len(words) >= 3:
-                through[words[1]] = [word.strip("{}") for word in words[2:]]
-            else:
-                raise BudgetError(f"{path}:{number}: line not understood")
-    return registered, any_path, through
+def read_times(paths, period):
+    """Spent time of each port bit on register paths and on paths through the unit."""
+    registered, through, inputs = {}, {}, {}
+    for path in paths:
+        with open(path, encoding="utf-8") as handle:
+            for number, line in enumerate(handle, 1):
+                words = line.split()
+                if not words:
+                    continue
+                if words[0] in ("registered", "through") and len(words) == 3:
+                    slack = float(words[2])
+                    spent = None if slack > 1e29 else period - slack
+                    (registered if words[0] == "registered" else through)[words[1]] = spent
+                elif words[0] == "inputs" and len(words) >= 3:
+                    inputs[words[1]] = [word.strip("{}") for word in words[2:]]
+                else:
+                    raise BudgetError(f"{path}:{number}: line not understood")
+    if not registered or not through:
+        raise BudgetError(f"port times missing in {' '.join(paths)}")
+    return registered, through, inputs
 
 
 def run_gatesyn(command, log_path, env):
@@ -303,10 +306,13 @@ def time_units(args, modules, folder, period):
         netlist = os.path.join(folder, unit + ".v")
         with open(netlist, "w", encoding="utf-8") as handle:
             handle.write(modules[unit] + "\n")
-        times = os.path.join(folder, unit + ".times")
-        run_gatesyn(["gatesyn", "tools/port_times.tcl", netlist, unit, str(int(period)), times],
-                    os.path.join(folder, unit + ".log"), env)
-        return unit, read_times(times, period)
+        files = []
+        for paths in ("registered", "through"):
+            times = os.path.join(folder, f"{unit}.{paths}")
+            run_gatesyn(["gatesyn", "tools/port_times.tcl", netlist, unit, str(int(period)), paths, times],
+                        os.path.join(folder, f"{unit}.{paths}.log"), env)
+            files.append(times)
+        return unit, read_times(files, period)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         return dict(pool.map(one, args.units))
@@ -337,16 +343,16 @@ class Budget:
         return driver[0] == "unit" and any(reader[0] == "unit" for reader in readers)
 
     def through_pairs(self, unit):
-        """(input bit, output bit, time through) of one unit, from its times."""
-        registered, any_path, through = self.times[unit]
+        """(input bit, output bit, time through) of one unit. The shorter of
+        the two ports' worst paths through the unit bounds the path between
+        them."""
+        _, through, inputs = self.times[unit]
         pairs = []
-        for output, inputs in through.items():
-            for bit in inputs:
-                if bit == "i_rst_n":
-                    continue
-                spent = [value for value in (any_path.get(bit), any_path.get(output)) if value is not None]
-                if spent:
-                    pairs.append((bit, output, THROUGH_FACTOR * min(spent)))
+        for output, bits in inputs.items():
+            for bit in bits:
+                spent = [value for value in (through.get(bit), through.get(output)) if value is not None]
+                if len(spent) == 2:
+                    pairs.append((bit, output, min(spent) + THROUGH_WIRES))
         return pairs
 
     def solve(self):
