@@ -46,14 +46,12 @@ export POST_CTS_TCL = $(SYN_DIR)/io_latency.tcl
 # Floorplan. Units with macros get a larger core, so that their macro
 # columns fit with a channel beside each pin edge.
 export CORE_UTILIZATION ?= 50
-ifeq ($(DESIGN_NAME),tio_coalescer)
+ifneq ($(filter $(DESIGN_NAME),tio_ingress tio_coalescer),)
   export CORE_UTILIZATION = 20
 endif
 
-# The ingress macros need four columns, which a core of 20 % does not hold
-ifeq ($(DESIGN_NAME),tio_ingress)
-  export CORE_UTILIZATION = 15
-endif
+# Lowers the utilization further where the macro columns need it
+export PRE_FLOORPLAN_TCL = $(SYN_DIR)/core_size.tcl
 
 # Every memory of these two has four row blocks per column tile, and a core
 # just over four macros tall keeps each tile in one column.
