@@ -254,7 +254,10 @@ slot. From the cycle after its arrival:
 The pending bit of a lane clears when the lane writes the marker's row, or
 when a job writes the same slot in that lane, because that job already saw the
 marker. An entry leaves the bank once no lane has it pending, and
-``o_mark_free`` pulses in that cycle. Queue places of the slot stay in the
+``o_mark_free`` pulses in the next cycle. The pulse leaves from a register
+because the retire can follow a grant in the same cycle, and the egress, the
+queue manager and the drain's credit register would otherwise form one
+path. Queue places of the slot stay in the
 queue, and they are skipped at staging or popped silently as described below.
 
 The sender keeps two credits, one per bank entry. It spends one on each
@@ -270,9 +273,9 @@ entries stay taken, the drain holds its next marker for lack of a credit, and
 the jobs behind that marker wait as well. The pause gives the lane free
 writes. If the last job commits in cycle C, its drop or staging load takes
 C+1, the at most four items of the two markers are written in C+2 to C+5,
-and the last ``o_mark_free`` pulse comes in C+5 at the latest. The unit
-testbench checks this bound with two markers of two items each, and measures
-exactly five cycles.
+the last entry retires in C+5 at the latest and its ``o_mark_free`` pulse
+comes in C+6. The unit testbench checks this bound with two markers of two
+items each, and measures exactly five cycles to the retire.
 
 For the specification we suggest: "The block takes remap markers in
 consecutive cycles. A marker can wait inside the block while jobs arrive at

@@ -318,19 +318,22 @@ module tio_csr
   // Transfer control
   // A transfer is decoded in the first cycle that PSEL is seen without one in
   // progress. That is the setup cycle, unless setup fell inside reset.
-  logic  active_r;
-  logic  pready_r;
-  logic  pslverr_r;
+  logic active_r;
+  logic pready_r;
+  logic pslverr_r;
   data_t prdata_r;
-  logic  mem_pending_r;
-  logic  late_read_r;
-  logic  write_ok_r;
+  logic mem_pending_r;
+  logic late_read_r;
+  logic write_ok_r;
+  logic credit_valid_r;
+  core_t credit_core_r;
+  credit_t credit_n_r;
 
-  logic  decode;
-  logic  done;
-  logic  write_fire;
-  logic  sub_done;
-  logic  rmap_done;
+  logic decode;
+  logic done;
+  logic write_fire;
+  logic sub_done;
+  logic rmap_done;
   data_t late_data;
 
   assign decode = i_psel && !active_r;
@@ -486,6 +489,11 @@ module tio_csr
   // Command pulses, in the completing cycle
   // Map calls and credits leave in the cycle the write completes, so a read
   // that follows at once sees MAP_BUSY set and the new credit count.
+  //
+  // The credit is decoded in the setup cycle and leaves from registers,
+  // because the egress turns it into an overflow flag that comes back to the
+  // error register in the same cycle. A credit write has no wait state, so
+  // it always completes in the cycle after its decode.
   core_field_t write_field;
 
   assign write_field = write_fire && sel_core ? core_field : core_field_t'(CORE_FIELDS);
@@ -497,9 +505,25 @@ module tio_csr
   assign o_kset_wr_valid = write_fire && sel_kcmd;
   assign o_kset_wr_sel = i_pwdata[KSET_W-1:0];
   assign o_kset_wr_weights = staged_weights_r;
-  assign o_credit_valid = (write_field == core_field_t'(FIELD_CREDIT));
-  assign o_credit_core = core_index;
-  assign o_credit_n = i_pwdata[CREDIT_W-1:0];
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      credit_valid_r <= 1'b0;
+    end else begin
+      credit_valid_r <= decode && i_pwrite && !access_error && sel_core
+          && (core_field == core_field_t'(FIELD_CREDIT));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decode) begin
+      credit_core_r <= core_index;
+      credit_n_r    <= i_pwdata[CREDIT_W-1:0];
+    end
+  end
+
+  assign o_credit_valid = credit_valid_r;
+  assign o_credit_core = credit_core_r;
+  assign o_credit_n = credit_n_r;
 
   // Register writes
   always_ff @(posedge i_clk) begin
@@ -651,6 +675,14 @@ module tio_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
     {o_map_valid, o_kset_wr_valid, o_credit_valid}
   ));
+
+  a_credit_on_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_credit_valid |-> (write_field == core_field_t'(FIELD_CREDIT)));
+
+  a_credit_write_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (write_field == core_field_t'(FIELD_CREDIT)) |-> o_credit_valid);
 
   a_counter_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

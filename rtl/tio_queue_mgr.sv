@@ -121,6 +121,7 @@ module tio_queue_mgr
   logic       [MARK_ITEMS-1:0]                 mark_job_match;
   logic                                        mark_in;
   logic                                        mark_retire;
+  logic                                        mark_free_r;
   logic                                        mark_placed;
   logic                                        new_enter_valid_r;
   lane_slot_t                                  new_enter_slot_r;
@@ -423,7 +424,18 @@ module tio_queue_mgr
   end
 
   assign o_rec_valid = rec_valid_r;
-  assign o_mark_free = mark_retire;
+  // The freed entry is reported a cycle late, which only holds the sender's
+  // credit back, because the retire follows the grant within the cycle and
+  // the credit register sits in the coalescer.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_free_r <= 1'b0;
+    end else begin
+      mark_free_r <= mark_retire;
+    end
+  end
+
+  assign o_mark_free = mark_free_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -461,7 +473,7 @@ module tio_queue_mgr
     !mark_valid_r[0] |-> (mark_pend_r[ITEM_LEAVE] == '0) && (mark_pend_r[ITEM_ENTER] == '0));
 
   a_mark_free_pulse :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_free |-> mark_valid_r[0]);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_retire |-> mark_valid_r[0]);
 
   a_mark_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -13,6 +13,8 @@ module tb_queue_mgr;
   localparam int unsigned SUB_BOUND = 3;
   localparam int unsigned MARK_CREDITS = 2;
   localparam int unsigned LAND_BOUND = 5;
+  // o_mark_free is registered, so it shows a landing one cycle later
+  localparam int unsigned FREE_DELAY = 1;
   localparam int unsigned HOLD_JOBS = 40;
   localparam int unsigned FIRST_INSTR = 100;
 
@@ -1089,12 +1091,14 @@ module tb_queue_mgr;
     held = (mark_credits() == 0) && (int'(mark_freed) == freed_before);
 
     // The jobs pause until the credits are back
-    while (mark_credits() < int'(MARK_CREDITS) && cyc - last_commit <= int'(LAND_BOUND) + 2) begin
+    while (mark_credits() < int'(MARK_CREDITS)
+        && cyc - last_commit <= int'(LAND_BOUND + FREE_DELAY) + 2) begin
       step();
     end
-    if (mark_credits() < int'(MARK_CREDITS) || last_free_cyc - last_commit > int'(LAND_BOUND)) begin
-      error($sformatf(
-            "markers landed %0d cycles after the last job commit", last_free_cyc - last_commit));
+    if (mark_credits() < int'(MARK_CREDITS)
+        || last_free_cyc - last_commit > int'(LAND_BOUND + FREE_DELAY)) begin
+      error($sformatf("markers landed %0d cycles after the last job commit",
+                      last_free_cyc - int'(FREE_DELAY) - last_commit));
     end else if (held) begin
       cov_mark_behind_drops++;
     end
