@@ -75,7 +75,7 @@ coverage: sources
 
 # PROOFS="name ..." runs part of the list
 formal:
-	python3 scripts/run_proofs.py --list formal/proofs.txt --logs $(BUILD)/formal/logs \
+	python3 scripts/run_proofs.py --list formal/proofs.txt --logs $(BUILD)/formal/logs --cores $(NPROC) \
 	  $(if $(PROOFS),--only $(PROOFS))
 
 # Release flow. The netlist of the whole block runs in simulation first,
