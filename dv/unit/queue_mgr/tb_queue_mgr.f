@@ -14,3 +14,4 @@ rtl/ram/models/fakeram_32x46.sv
 rtl/tio_qm_lane.sv
 rtl/tio_queue_mgr.sv
 dv/unit/queue_mgr/tb_queue_mgr.sv
+dv/unit/queue_mgr/qm_props.sv
