@@ -1,7 +1,4 @@
-// Proof harness of the queue manager at reduced size. Inputs are free within
-// the unit's contract: jobs two cycles apart, markers four apart, grants to
-// staged cores only. Each job's instrument is its slot and its seq counts up,
-// so a record names its slot and the order of its job.
+// Proof harness of the queue manager at reduced size
 module qm_formal
   import tio_pkg::*;
 #(
@@ -12,7 +9,7 @@ module qm_formal
   input logic clk,
 
   input logic             f_job_valid,
-  input logic [SLOTS-1:0] f_job_slot_hot,
+  input logic [      1:0] f_job_slot,
   input logic [      3:0] f_job_mask,
   input logic [CORES-1:0] f_hit,
   input logic             f_mark_valid,
@@ -31,6 +28,11 @@ module qm_formal
   localparam int unsigned SLOT_BITS = $clog2(SLOTS);
   localparam int unsigned START = SLOTS + 1;
   localparam int unsigned SEQ_BITS = 8;
+`ifdef QM_GRANT_ALL
+  localparam bit GRANT_ALL = 1'b1;
+`else
+  localparam bit GRANT_ALL = 1'b0;
+`endif
 
   // Reset, then the sweep, then traffic
   logic [3:0] cycle_r = '0;
@@ -48,40 +50,60 @@ module qm_formal
     end
   end
 
-  // Contract
-  logic                 job_valid;
-  logic [SLOT_BITS-1:0] job_slot;
-  logic                 job_prev_r = 1'b0;
-  logic [ SEQ_BITS-1:0] seq_r = '0;
-  logic                 mark_valid;
-  logic [          2:0] mark_gap_r = '0;
-  logic                 grant_valid;
-  logic [    CORES-1:0] staged;
+  // Jobs two cycles apart, on a slot of the harness. Each job's instrument
+  // is its slot and its seq counts up without wrapping.
+  logic                job_valid;
+  logic                job_prev_r = 1'b0;
+  logic [SEQ_BITS-1:0] seq_r = 8'd1;
 
-  always_comb begin
-    job_slot = '0;
-    for (int s = 0; s < SLOTS; s++) begin
-      if (f_job_slot_hot[s]) begin
-        job_slot = SLOT_BITS'(s);
-      end
-    end
-  end
-
-  assign job_valid = run && f_job_valid && !job_prev_r;
-  assign mark_valid = run && f_mark_valid && (mark_gap_r == 0) && (f_enter_valid || f_leave_valid)
-    && !(f_enter_valid && f_leave_valid && f_enter_slot == f_leave_slot)
-    && (int'(f_enter_slot) < SLOTS) && (int'(f_leave_slot) < SLOTS);
-  assign grant_valid = run && f_grant_valid && staged[f_grant_core];
+  assign job_valid = run && f_job_valid && !job_prev_r && (int'(f_job_slot) < SLOTS)
+      && (seq_r != '1);
 
   always_ff @(posedge clk) begin
     job_prev_r <= job_valid;
     if (job_valid) begin
       seq_r <= seq_r + 1'b1;
     end
-    if (mark_valid) begin
-      mark_gap_r <= 3'd3;
-    end else if (mark_gap_r != 0) begin
-      mark_gap_r <= mark_gap_r - 1'b1;
+  end
+
+  // Markers with enter and leave on different slots, each taking one of two
+  // credits, which come back with o_mark_free
+  logic       mark_valid;
+  logic       mark_prev_r = 1'b0;
+  logic [1:0] credits_r = 2'd2;
+  logic       mark_free;
+
+  assign mark_valid = run && f_mark_valid && (credits_r != 0) && (f_enter_valid || f_leave_valid)
+      && !(f_enter_valid && f_leave_valid && f_enter_slot == f_leave_slot)
+      && (int'(f_enter_slot) < SLOTS) && (int'(f_leave_slot) < SLOTS);
+
+  always_ff @(posedge clk) begin
+    mark_prev_r <= mark_valid;
+    if (rst_n) begin
+      credits_r <= credits_r - 2'(mark_valid) + 2'(mark_free);
+    end
+  end
+
+  // Grants to staged cores only. With GRANT_ALL a core is granted in every
+  // cycle it is staged, in turns when both are.
+  logic             grant_valid;
+  logic             grant_core;
+  logic             grant_last_r = 1'b0;
+  logic [CORES-1:0] staged;
+
+  always_comb begin
+    if (GRANT_ALL) begin
+      grant_valid = run && (|staged);
+      grant_core  = staged[!grant_last_r] ? !grant_last_r : grant_last_r;
+    end else begin
+      grant_valid = run && f_grant_valid && staged[f_grant_core];
+      grant_core  = f_grant_core;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (grant_valid) begin
+      grant_last_r <= grant_core;
     end
   end
 
@@ -110,14 +132,13 @@ module qm_formal
   jsel_t   [CORES-1:0] jsel;
   logic                rec_valid;
   record_t             rec;
-  logic                mark_free;
   logic    [CORES-1:0] drop_inc;
   logic    [CORES-1:0] conflation_inc;
 
   always_comb begin
     job = '0;
-    job.hdr.slot = slot_t'(job_slot);
-    job.hdr.instr = instr_t'(job_slot);
+    job.hdr.slot = slot_t'(f_job_slot);
+    job.hdr.instr = instr_t'(f_job_slot);
     job.hdr.seq = seq_t'(seq_r);
     job.hdr.mask = mask_t'(f_job_mask);
     mark = '0;
@@ -133,138 +154,141 @@ module qm_formal
     .NUM_SLOTS (SLOTS),
     .RING_DEPTH(RING)
   ) dut (
-    .i_clk             (clk),
-    .i_rst_n           (rst_n),
-    .i_init            (init),
-    .i_init_addr       (INIT_ADDR_W'(cycle_r - 1'b1)),
-    .i_job_valid       (job_valid),
-    .i_job             (job),
-    .i_hit             (f_hit),
-    .i_mark_valid      (mark_valid),
-    .i_mark            (mark),
-    .i_jsel            (jsel),
-    .i_sub_req         (sub_busy_r),
-    .i_sub_write       (sub_write_r),
-    .i_sub_slot        (slot_t'(sub_slot_r)),
-    .i_sub_wdata       (sub_wdata_r),
-    .o_sub_ack         (sub_ack),
-    .o_sub_rdata       (sub_rdata),
-    .o_staged          (staged),
-    .i_grant_valid     (grant_valid),
-    .i_grant_core      (core_t'(f_grant_core)),
-    .o_rec_valid       (rec_valid),
-    .o_rec             (rec),
-    .o_mark_free       (mark_free),
-    .o_drop_inc        (drop_inc),
-    .o_conflation_inc  (conflation_inc)
+    .i_clk           (clk),
+    .i_rst_n         (rst_n),
+    .i_init          (init),
+    .i_init_addr     (INIT_ADDR_W'(cycle_r - 1'b1)),
+    .i_job_valid     (job_valid),
+    .i_job           (job),
+    .i_hit           (f_hit),
+    .i_mark_valid    (mark_valid),
+    .i_mark          (mark),
+    .i_jsel          (jsel),
+    .i_sub_req       (sub_busy_r),
+    .i_sub_write     (sub_write_r),
+    .i_sub_slot      (slot_t'(sub_slot_r)),
+    .i_sub_wdata     (sub_wdata_r),
+    .o_sub_ack       (sub_ack),
+    .o_sub_rdata     (sub_rdata),
+    .o_staged        (staged),
+    .i_grant_valid   (grant_valid),
+    .i_grant_core    (core_t'(grant_core)),
+    .o_rec_valid     (rec_valid),
+    .o_rec           (rec),
+    .o_mark_free     (mark_free),
+    .o_drop_inc      (drop_inc),
+    .o_conflation_inc(conflation_inc)
   );
 
-  // What each core has been sent since its last record of each slot. A job
-  // presented in one cycle commits in the next, a marker applies in the next
-  // cycle ahead of that cycle's commit, and a grant comes first of all.
-  logic                 commit_r = 1'b0;
-  logic [SLOT_BITS-1:0] commit_slot_r;
-  logic [          3:0] commit_mask_r;
-  logic                 commit_prev_r = 1'b0;
-  logic [SLOT_BITS-1:0] commit_prev_slot_r;
-  logic [          3:0] commit_prev_mask_r;
-  logic                 marked_r = 1'b0;
-  logic                 enter_r;
-  logic [          1:0] enter_slot_r;
-  logic                 leave_r;
-  logic [          1:0] leave_slot_r;
-  logic                 grant_r = 1'b0;
-  logic                 grant_core_r;
+  // Checks of the harness and of the checker's copies. The copies match the
+  // memories, a written store entry holds its own slot's instrument, no seq
+  // is ahead of the feed, and every marker credit is held or in the bank.
+  localparam int unsigned DIFFS_BITS = $bits(diffs_t);
+  localparam int unsigned ROW_BITS = MASK_W + 3 + $clog2(RING);
 
-  logic [          3:0] changed_r            [CORES][SLOTS];
-  logic [          3:0] changed_prev_r       [CORES][SLOTS];
-  logic                 fresh_r              [CORES][SLOTS];
-  logic                 fresh_prev_r         [CORES][SLOTS];
-  logic                 sent_r               [CORES][SLOTS];
-  logic [ SEQ_BITS-1:0] last_seq_r           [CORES][SLOTS];
+  for (genvar s = 0; s < SLOTS; s++) begin : g_store
+    logic [ INSTR_W-1:0] instr;
+    logic [   SEQ_W-1:0] seq;
+    logic [SEQ_BITS-1:0] copy;
 
+    assign {instr, seq} = dut.u_store.g_flops.mem_r[s][DIFFS_BITS+:INSTR_W+SEQ_W];
+    assign copy = dut.u_props.store_seq_r[s];
 
-  logic                 deliver;
-  logic                 deliver_core;
-  logic [SLOT_BITS-1:0] deliver_slot;
+    h_store_instr :
+    assert property (@(posedge clk) !run || seq == '0 || instr == INSTR_W'(s));
 
-  assign deliver      = rec_valid;
-  assign deliver_core = grant_core_r;
-  assign deliver_slot = rec.instr[SLOT_BITS-1:0];
+    h_store_copy :
+    assert property (@(posedge clk) !run || seq == SEQ_W'(copy));
 
-  function automatic logic marks(input int s);
-    return marked_r && ((enter_r && int'(enter_slot_r) == s) || (leave_r && int'(leave_slot_r) == s));
-  endfunction
+    h_store_behind :
+    assert property (@(posedge clk) !run || seq < SEQ_W'(seq_r));
+  end
+
+  logic seen_job_r = 1'b0;
 
   always_ff @(posedge clk) begin
-    commit_r           <= job_valid;
-    commit_slot_r      <= job_slot;
-    commit_mask_r      <= f_job_mask;
-    commit_prev_r      <= commit_r;
-    commit_prev_slot_r <= commit_slot_r;
-    commit_prev_mask_r <= commit_mask_r;
-    marked_r           <= mark_valid;
-    enter_r            <= f_enter_valid;
-    enter_slot_r       <= f_enter_slot;
-    leave_r            <= f_leave_valid;
-    leave_slot_r       <= f_leave_slot;
-    grant_r            <= grant_valid;
-    grant_core_r       <= f_grant_core;
-    for (int c = 0; c < CORES; c++) begin
-      for (int s = 0; s < SLOTS; s++) begin
-        logic [3:0] now_mask;
-        logic [3:0] prev_mask;
-        now_mask  = (commit_r && int'(commit_slot_r) == s) ? commit_mask_r : '0;
-        prev_mask = (commit_prev_r && int'(commit_prev_slot_r) == s) ? commit_prev_mask_r : '0;
-        changed_prev_r[c][s] <= changed_r[c][s];
-        fresh_prev_r[c][s]   <= fresh_r[c][s];
-        if (!rst_n) begin
-          changed_r[c][s] <= '0;
-          fresh_r[c][s] <= 1'b0;
-          sent_r[c][s] <= 1'b0;
-          last_seq_r[c][s] <= '0;
-        end else if (deliver && int'(deliver_core) == c && int'(deliver_slot) == s) begin
-          // The record left as it stood before the grant cycle's commit
-          changed_r[c][s] <= (marks(s) ? '0 : prev_mask) | now_mask;
-          fresh_r[c][s] <= (commit_prev_r && int'(commit_prev_slot_r) == s)
-            || (commit_r && int'(commit_slot_r) == s);
-          sent_r[c][s] <= 1'b1;
-          last_seq_r[c][s] <= rec.seq[SEQ_BITS-1:0];
-        end else begin
-          changed_r[c][s] <= (marks(s) ? '0 : changed_r[c][s]) | now_mask;
-          fresh_r[c][s]   <= fresh_r[c][s] || (commit_r && int'(commit_slot_r) == s);
-        end
-      end
+    if (job_valid) begin
+      seen_job_r <= 1'b1;
     end
   end
 
-  // Properties
-  always_ff @(posedge clk) begin
-    if (rst_n && deliver) begin
-      // No silent loss
-      p_no_loss :
-      assert (rec.resync || ((changed_prev_r[deliver_core][deliver_slot] & ~rec.mask[3:0]) == '0));
-      // Strictly increasing seq per core and slot
-      p_seq_order :
-      assert (!sent_r[deliver_core][deliver_slot]
-        || rec.seq[SEQ_BITS-1:0] > last_seq_r[deliver_core][deliver_slot]);
-      // One pending record per core and slot: each record needs a job of its own
-      p_one_pending : assert (fresh_prev_r[deliver_core][deliver_slot]);
-      p_core : assert (rec.core == core_t'(deliver_core));
-      p_resync_mask : assert (!rec.resync || rec.mask == '1);
+  h_job_seq :
+  assert property (@(posedge clk) !run || !seen_job_r || dut.job_seq_r == SEQ_W'(seq_r - 1'b1));
+
+  h_commit_seq :
+  assert property (@(posedge clk) !run || !dut.u_props.commit_r
+    || dut.u_props.commit_seq_r == seq_r - 1'b1);
+
+  h_store_next_seq :
+  assert property (@(posedge clk) !run || !dut.u_props.store_write_r
+    || dut.u_props.store_next_seq_r < seq_r);
+
+  h_credits :
+  assert property (@(posedge clk) !run || 32'(credits_r) + 32'(dut.mark_valid_r[0])
+    + 32'(dut.mark_valid_r[1]) == 2);
+
+  for (genvar c = 0; c < CORES; c++) begin : g_lane
+    for (genvar s = 0; s < SLOTS; s++) begin : g_row
+      logic [ROW_BITS-1:0] row;
+      logic [ROW_BITS-1:0] copy;
+
+      assign row  = dut.g_lane[c].u_lane.u_state.g_flops.mem_r[s];
+      assign copy = dut.u_props.g_core[c].rows_r[s];
+
+      h_row_copy :
+      assert property (@(posedge clk) !run || row == copy);
     end
-    if (rst_n) begin
-      p_record_after_grant : assert (rec_valid == grant_r);
+    for (genvar p = 0; p < RING; p++) begin : g_place
+      logic [SLOT_BITS-1:0] place;
+      logic [SLOT_BITS-1:0] copy;
+
+      assign place = dut.g_lane[c].u_lane.u_ring.g_flops.mem_r[p];
+      assign copy  = dut.u_props.g_core[c].places_r[p];
+
+      h_place_copy :
+      assert property (@(posedge clk) !run || place == copy);
     end
   end
 
   // Reachability
+  logic victim_job;
+
+  assign victim_job = dut.g_lane[0].u_lane.drop_write && job_valid
+      && f_job_slot == dut.u_props.g_core[0].pop_slot_r;
+
   always_ff @(posedge clk) begin
-    if (rst_n) begin
+    if (run) begin
       c_drop : cover (drop_inc[0]);
-      c_resync_record : cover (deliver && rec.resync && rec.mask == '1);
-      c_conflated_record : cover (deliver && rec.conflated);
+      c_conflated_record : cover (rec_valid && rec.conflated);
+      c_resync_record : cover (rec_valid && rec.resync);
+      c_victim_job : cover (victim_job);
+      c_marker_pair : cover (mark_valid && mark_prev_r);
     end
   end
 
 endmodule
+
+bind tio_queue_mgr qm_props #(
+  .NUM_CORES(NUM_CORES),
+  .NUM_SLOTS(NUM_SLOTS),
+  .SEQ_BITS(8),
+`ifdef QM_GRANT_ALL
+  .COUNT_HELD(1'b1),
+`endif
+`ifdef QM_RECORD_BOUND
+  .RECORD_BOUND(`QM_RECORD_BOUND),
+`endif
+  .RING_DEPTH(RING_DEPTH)
+) u_props (
+  .i_clk        (i_clk),
+  .i_rst_n      (i_rst_n),
+  .i_init       (i_init),
+  .i_job_valid  (i_job_valid),
+  .i_job        (i_job),
+  .i_mark_valid (i_mark_valid),
+  .i_mark       (i_mark),
+  .i_grant_valid(i_grant_valid),
+  .i_grant_core (i_grant_core),
+  .o_rec_valid  (o_rec_valid),
+  .o_rec        (o_rec)
+);
