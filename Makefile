@@ -76,7 +76,7 @@ coverage: sources
 
 # PROOFS="name ..." runs part of the list
 formal:
-	python3 scripts/run_proofs.py --list formal/proofs.txt --logs $(BUILD)/formal/logs \
+	python3 scripts/run_proofs.py --list formal/proofs.txt --logs $(BUILD)/formal/logs --cores $(NPROC) \
 	  $(if $(PROOFS),--only $(PROOFS))
 
 # Port budgets of the units, which fails where a path between units
