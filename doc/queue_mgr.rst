@@ -489,48 +489,131 @@ because that case needs a staging right after a push into a queue of one.
 Proofs
 ------
 
-``formal/queue_mgr`` proves, at two cores and four slots and bounded from
-reset, that every record covers the levels changed since the core's last
-record of its slot or carries resync, that seq strictly increases per core and
-slot, and that every record needs a job committed since the slot's previous
-grant, which rules out two pending records of one slot. With a queue of four
-places and four slots a queue can only fill with places left by markers, so a
-second task uses a queue of two places to reach drops of live records. A
-cover task shows a drop, a conflated record and a resync record within the
-bound. The run times below were measured on the lane with its queue in flops
-and have not been repeated since the queue moved into a memory.
+``formal/queue_mgr`` runs the unit at two cores and four slots, with queues
+of two and of four places, against the properties in
+``dv/unit/queue_mgr/qm_props.sv``. The unit testbench binds the same file, so
+every property below also runs as a concurrent assertion in the simulator and
+in Verilator. The harness keeps the unit's contract (jobs at least two cycles
+apart, markers only with one of the two credits, grants to staged cores) and
+lets everything else run free. Each job's instrument is its slot and its seq
+counts up, so per slot means per instrument here. With four places and four
+slots a queue only fills with places left by markers, which is why the queue
+of two places is needed to reach drops of live records.
+
+The properties are checked in every cycle after the sweep, for every core and
+slot, and not only on delivered records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Meaning
+   * - ``p_one_pending``
+     - The staged record and a live queue place never hold the same slot
+   * - ``p_live_place``
+     - A pending row owns a place between head and tail, or the place popped
+       in the last cycle
+   * - ``p_marker_discards``
+     - No staged record or live place of a slot outlives a marker on it
+   * - ``p_levels_kept``
+     - Every level changed since the core's last delivered record of the slot
+       is in the mask of its next record (the staged mask, or the row with
+       unwritten markers and drops applied), or that record carries resync.
+       An enter marker counts every level as changed.
+   * - ``p_delivered_levels``
+     - The same for each delivered record
+   * - ``p_row_resync``, ``p_staged_resync``, ``p_resync_mask``
+     - Resync always comes with an all-ones mask
+   * - ``p_lane_view``
+     - A committing job, a staging and a drop act on the rows as they stand
+   * - ``p_seq_order``
+     - Delivered seq strictly increases per core and slot
+   * - ``p_seq_ahead``, ``p_seq_stored``, ``p_store_order``
+     - A waiting record has seen a job since the slot's last delivery, and the
+       record store only moves forward
+   * - ``p_record_after_grant``, ``p_record_seq``, ``p_record_instr``
+     - One record follows each grant, with the seq and instrument of its
+       slot's latest job before the grant
+   * - ``p_record_progress``
+     - A live queued record is staged or discarded within 2 x places + 1
+       counted cycles (5 at two places, 65 at 32)
+
+The progress count leaves out the cycles in which the lane may not stage by
+its own rules: a job arrival, a commit on the head slot, and a cycle without
+a commit while a marker is unwritten in the lane. In the testbench it also
+leaves out cycles with a staged record, because grants are held there. The
+``grant_all`` task grants every staged core without delay (in turns when both
+are staged) and counts those cycles too. At two places a bound of four fails
+there (``-DQM_RECORD_BOUND=4`` on the harness), so five is tight. The grant is
+an input of the unit, so nothing here proves that a staged core with an
+accepting output is granted. That is left to the egress.
 
 .. list-table::
    :header-rows: 1
 
    * - Task
-     - Queue
+     - Proves
+     - Engine
      - Depth
      - Time
-   * - ``ring4_prove``
-     - 4
-     - 24 cycles
-     - 12 minutes
-   * - ``ring2_prove``
-     - 2
-     - 24 cycles
-     - 13 minutes
-   * - ``ring2_cover``
-     - 2
-     - 24 cycles
-     - under a minute
+   * - ``queue_mgr_ring2_prove``
+     - one pending, resync masks, record after grant with its seq, queue of 2
+     - ``abc pdr``
+     - induction
+     - 90 s
+   * - ``queue_mgr_ring4_prove``
+     - the same, queue of 4
+     - ``abc pdr``
+     - induction
+     - 97 s
+   * - ``queue_mgr_ring2_bmc``
+     - all properties, queue of 2
+     - ``abc bmc3``
+     - 40 cycles
+     - 121 s
+   * - ``queue_mgr_ring4_bmc``
+     - all properties, queue of 4
+     - ``abc bmc3``
+     - 32 cycles
+     - 85 s
+   * - ``queue_mgr_grant_all``
+     - progress with held records counted, queue of 2
+     - ``abc bmc3``
+     - 64 cycles
+     - 48 s
+   * - ``queue_mgr_cover``
+     - a drop, a conflated record, a resync record, markers in consecutive
+       cycles, a job on a drop's victim in the cycle of its write
+     - ``smtbmc yices``
+     - all within 24 cycles
+     - 4 s
 
-The properties are about records that are delivered. A record that is never
-delivered breaks none of them within the bound, so starvation is left to the
-testbench's bound on how long a core may hold records without staging one.
+Depths count from reset, and traffic starts after five cycles of reset and
+sweep. The times come from one run of ``make formal`` with the six tasks in
+``PROOFS`` and ``NPROC=3`` on the shared machine, which took 175 s in all.
+Each task takes one core, and ``make formal`` runs tasks side by side up to
+``NPROC`` cores, so on eight cores the whole list takes about as long as its
+longest task.
 
-Run it from the repository root with
-``sby -f formal/queue_mgr/qm.sby --prefix build/formal/qm``.
+Induction closes only for the first group. In runs on earlier versions of the
+properties, ``abc pdr`` closed ``p_levels_kept``, ``p_delivered_levels`` and
+``p_lane_view`` after 6 to 11 minutes, and ``p_live_place`` of one core, but
+not the rest within 15 minutes, and k-induction at depth 6 failed from
+unreachable states. These properties are therefore bounded.
+
+A job stream on a lane's head slot at the full rate of one job every two
+cycles holds that lane's stagings for as long as it lasts, because every
+other cycle is an arrival and every commit is on the head slot. Nothing is
+lost, since the jobs fold into the head record, but the records behind it wait.
+The progress property leaves these cycles out and so does not show this wait.
+
+Run a task from the repository root with, for example,
+``make formal PROOFS=queue_mgr_ring2_bmc``.
 
 Synthesis
 ---------
 
-``make synth`` gives the unit 8,592 cells outside its 57 macros (21,877 cells
+``make synth`` gives the unit 8,572 cells outside its 57 macros (21,877 cells
 and 49 macros with the queues in flops), about 1,200 of them flops. Of the
 macros, 32 hold the state memories, 16 the record store, 8 the queues and
 one the subscriptions.

@@ -225,7 +225,7 @@ module qm_formal
 
   h_credits :
   assert property (@(posedge clk) !run || 32'(credits_r) + 32'(dut.mark_valid_r[0])
-    + 32'(dut.mark_valid_r[1]) == 2);
+    + 32'(dut.mark_valid_r[1]) + 32'(dut.mark_free_r) == 2);
 
   for (genvar c = 0; c < CORES; c++) begin : g_lane
     for (genvar s = 0; s < SLOTS; s++) begin : g_row
