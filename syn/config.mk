@@ -38,10 +38,14 @@ export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 # Per-corner slack, cells and unrouted nets for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_figures.tcl
 
-# The port budgets take their clock latency from the finished clock tree.
-# The repair right after the tree still sees clk_io without latency, and the
-# one after global routing sees it in full.
+# The port budgets take their clock latency from the finished clock tree
 export POST_CTS_TCL = $(SYN_DIR)/io_latency.tcl
+
+# We skip the timing repair right after the tree, because it runs before the
+# hook above and would see clk_io without latency. It would then pad every
+# input between units by the whole tree latency to meet hold. The repair
+# after global routing fixes setup and hold with the latency in place.
+export SKIP_CTS_REPAIR_TIMING = 1
 
 # Floorplan. Units with macros get a larger core, so that their macro
 # columns fit with a channel beside each pin edge.
