@@ -20,6 +20,12 @@ import sys
 BUDGET_LINE = re.compile(
     r"^set_(input|output)_delay -(max|min) (\S+) -clock (clk_io|clk -add_delay) \[get_ports \{(\S+)\}\]$")
 
+# Clock of each bound in the budget files. Minimum delays between units
+# count from clk_io like the maximum delays, and those of the block's own
+# ports from clk.
+BLOCK_MIN_CLOCK = "clk -add_delay"
+BOUNDARY_CLOCK = "clk_io"
+
 
 # A path through a unit from port to port is counted with 50 ps more than
 # its time in synthesis, for the wires to its two ports, which the synthesis
@@ -42,12 +48,14 @@ def sdc_figures(path):
             match = re.match(r"^set\s+(\w+)\s+(-?\d+(?:\.\d+)?)\s*$", line)
             if match:
                 figures[match.group(1)] = float(match.group(2))
-    needed = ["clock_period", "boundary_margin", "boundary_input_min", "boundary_output_min",
+    needed = ["clock_period", "boundary_margin", "boundary_skew", "boundary_input_min", "boundary_output_min",
               "input_delay_max",
               "input_delay_min", "output_delay_max", "output_delay_min"]
     absent = [name for name in needed if name not in figures]
     if absent:
         raise BudgetError(f"{path} does not set {' '.join(absent)}")
+    if not 0 <= figures["boundary_skew"] <= figures["boundary_margin"]:
+        raise BudgetError(f"{path}: boundary_skew must lie between 0 and boundary_margin")
     return figures
 
 
@@ -489,8 +497,9 @@ class Budget:
                     early = figures["boundary_output_min"]
                 else:
                     late, early = figures["output_delay_max"], figures["output_delay_min"]
-                lines[driver[1]].append(("output", "max", late, driver[2]))
-                lines[driver[1]].append(("output", "min", early, driver[2]))
+                early_clock = BOUNDARY_CLOCK if internal else BLOCK_MIN_CLOCK
+                lines[driver[1]].append(("output", "max", late, BOUNDARY_CLOCK, driver[2]))
+                lines[driver[1]].append(("output", "min", early, early_clock, driver[2]))
             for reader in readers:
                 if reader[0] != "unit":
                     continue
@@ -500,14 +509,14 @@ class Budget:
                     late, early = figures["input_delay_max"], figures["input_delay_min"]
                 else:
                     late, early = 0.0, 0.0
-                lines[reader[1]].append(("input", "max", late, reader[2]))
-                lines[reader[1]].append(("input", "min", early, reader[2]))
+                early_clock = BOUNDARY_CLOCK if internal else BLOCK_MIN_CLOCK
+                lines[reader[1]].append(("input", "max", late, BOUNDARY_CLOCK, reader[2]))
+                lines[reader[1]].append(("input", "min", early, early_clock, reader[2]))
         paths = {}
         for unit, entries in lines.items():
             path = os.path.join(folder, unit + ".sdc")
             with open(path, "w", encoding="utf-8") as handle:
-                for kind, bound, value, bit in entries:
-                    clock = "clk_io" if bound == "max" else "clk -add_delay"
+                for kind, bound, value, clock, bit in entries:
                     handle.write(f"set_{kind}_delay -{bound} {value:.0f} -clock {clock} [get_ports {{{bit}}}]\n")
             paths[unit] = path
         return paths
@@ -523,12 +532,12 @@ def read_budget_file(path):
             if not match:
                 raise BudgetError(f"{path}:{number}: line not understood")
             kind, bound, value, clock, bit = match.groups()
-            if (bound == "max") != (clock == "clk_io"):
-                raise BudgetError(f"{path}:{number}: {bound} delay on the wrong clock")
+            if bound == "max" and clock != BOUNDARY_CLOCK:
+                raise BudgetError(f"{path}:{number}: max delay on the wrong clock")
             key = (kind, bound, bit)
             if key in budgets:
                 raise BudgetError(f"{path}:{number}: {bit} has a second {kind} {bound} delay")
-            budgets[key] = float(value)
+            budgets[key] = (float(value), clock)
     return budgets
 
 
@@ -536,6 +545,7 @@ def check(boundaries, figures, folder, units):
     """Problems of the budget files against the netlist's boundaries."""
     period = figures["clock_period"]
     margin = figures["boundary_margin"]
+    skew = figures["boundary_skew"]
 
     budgets = {}
     problems = []
@@ -547,9 +557,13 @@ def check(boundaries, figures, folder, units):
         budgets[unit] = read_budget_file(path)
 
     def figure(unit, kind, bound, bit):
-        value = budgets.get(unit, {}).get((kind, bound, bit))
-        if value is None:
+        entry = budgets.get(unit, {}).get((kind, bound, bit))
+        if entry is None:
             problems.append(f"{unit} {bit} has no {kind} {bound} delay")
+            return None
+        value, clock = entry
+        if bound == "min" and clock != BOUNDARY_CLOCK:
+            problems.append(f"{unit} {bit}: {kind} min delay between units is not on {BOUNDARY_CLOCK}")
         return value
 
     boundaries_checked = 0
@@ -568,9 +582,9 @@ def check(boundaries, figures, folder, units):
             if late_out + late_in < period + margin:
                 problems.append(f"{name}: {late_out:.0f} + {late_in:.0f} ps is below "
                                 f"{period + margin:.0f} ps")
-            if early_out + early_in > 0:
+            if early_out + early_in > -skew:
                 problems.append(f"{name}: minimum delays {early_out:.0f} + {early_in:.0f} ps "
-                                f"are above 0 ps")
+                                f"are above {-skew:.0f} ps")
     if not boundaries_checked:
         problems.append("no boundary between units found")
     return boundaries_checked, problems
