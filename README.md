@@ -119,31 +119,33 @@ the ASAP7 slow corner with the layout estimate of wire loads.
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Multipliers | exactly 14 | 14 (`tio_mult` instances, no other multiply) | `make synth` |
-| Standard cells outside the macros | below 50,000 | 61,970 (missed, see known issues) | `make synth` |
-| Worst setup slack at 2.560 ns | not negative | +45 ps (layout estimate) | `make synth` |
+| Standard cells outside the macros | below 50,000 | 46,523 | `make synth` |
+| Worst setup slack at 2.560 ns | not negative | +38 ps (layout estimate) | `make synth` |
 | Latency, closing handshake of a one-event batch to its beat, idle priority-3 core with credit | at most 16 cycles | 15 cycles, closing handshake on even and on odd cycles | `make test` (`latency`) |
 | Event rate in a 100,000-event run within the rate bound, with remaps, unmapped batches and credit writes | `o_s_tready` high every cycle | 100,061 events in 100,061 cycles, no stall | `make test` (`throughput`) |
 | Line and branch coverage of the top-level tests | at least 90 % each | 99.2 % of lines, 98.7 % of branches | `make coverage` |
 | Planted faults (deliberate test bugs) | 30, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
 
-Cells per unit from `make synth`:
+Cells per unit from `make synth` on commit d98de7e:
 
 | Unit | Cells | Macros |
 |---|---|---|
-| `tio_ingress` | 2,105 | 10 |
-| `tio_shadow` | 4,489 | 48 |
-| `tio_coalescer` | 4,905 | 21 |
-| `tio_kernel` | 16,775 | 4 |
-| `tio_matcher` | 2,485 | 0 |
-| `tio_queue_mgr` | 21,877 | 49 |
-| `tio_egress` | 3,866 | 0 |
-| `tio_csr` | 5,456 | 0 |
+| `tio_ingress` | 1,954 | 10 |
+| `tio_shadow` | 4,477 | 48 |
+| `tio_coalescer` | 4,801 | 23 |
+| `tio_kernel` | 16,808 | 4 |
+| `tio_matcher` | 2,449 | 0 |
+| `tio_queue_mgr` | 8,561 | 57 |
+| `tio_egress` | 3,782 | 0 |
+| `tio_csr` | 3,682 | 2 |
+
+The top level adds 9 cells. The standard cells take 6,506.3 um2 and the 144
+macros 34,112.6 um2.
 
 ## Known issues
 
 | Issue | Reason and state |
 |---|---|
-| Standard cells above the 50,000 target | `make synth` reports 61,970. The first full synthesis gave 70,292, and a second pass moved the per-slot fresh bits into spare bits of the forward map words and the kernel's pre-sum table into a register-file memory. The queue manager (21,877 cells, about 4,100 flops, mostly its eight 32-place rings and 16 counters) and the 14 multipliers (about 11,400 cells) are the largest parts left. Every ASAP7 flop also costs an inverter, since the flow keeps register polarity for the equivalence check. |
 | `remap_burst` fails (known failure) | Map calls made while the stream is idle and the drain is still working through a long batch queue their markers behind its jobs, and the drain sends them to the queue manager in consecutive cycles. The queue manager needs them at least four cycles apart, and its assertion `a_mark_spacing` fires. The drain must pace marker entries. |
 | Kernel proof at reduced widths only | `make formal` proves the factorized kernel equal to the direct form at 1-bit levels, 1-bit weights and 3-bit saturation, and the Booth multiplier alone at 8 x 6 bits. Wider kernel proofs ran past 15 minutes without an answer. Full-width correctness rests on the unit test (122,000 outputs checked) and the top-level tests. |
 | Queue manager proof is bounded | `make formal` proves the queue manager's invariants at two cores, four slots and rings of four and two places, bounded at depth 24 from reset, in 13 minutes or more a task, which takes continuous integration past its half-hour aim. The proof sees only delivered records, so a record that is never delivered breaks none of its properties. |
@@ -151,7 +153,9 @@ Cells per unit from `make synth`:
 | Register writes during traffic | No test changes `INTEREST`, `CFG` or `THRESHOLD` while jobs are in flight. `SUB` and kernel sets are changed under traffic. |
 | Remap engine retry | The top-level tests never make a map word write-back meet a remap engine write in one cycle, so those two retry branches are reached only by the unit's own checks during design. |
 | Waived planted fault M030 | The descriptor count reset to all ones only moves the point at which an overloaded stream stalls (146 instead of 149 open batches), which the specification leaves free. |
-| Layout figures not rerun on the final RTL | The layout figures below come from one run of `make pnr` made while the units were still changing. It has not been repeated on the RTL as committed, and paths between units are not timed after layout. |
+| Queue manager setup at WC, -35.5 ps | Path from `i_grant_core[2]` (egress grant) to `g_lane[0].u_lane.count_r[4]`. The input budget is 1,373 ps after the clock, the lane counter logic takes about 720 ps, and 13 hold buffers take about 330 ps. Six sit on the input net and seven at the counter's D pin, where they fix hold for other registers, because the unit's clock tree spreads its registers from 230 to 497 ps. Registering the grant in the queue manager before the lane counters would remove the path. |
+| Register unit setup at WC, -4.1 ps | Path from `prio_r[14]` through `o_prio[14]`, which feeds the egress grant and from there `i_grant_core` of the queue manager. The register unit gets 114 ps for a flop, its inverter and an output buffer (125 ps after layout). The egress side of the same port has more than 1,000 ps to spare, so registering `i_prio` in the egress (a configuration value) would take the register unit out of the chain. |
+| Coalescer hold at BC, -7.8 ps | Path from `i_upd[128]` to `o_job_ask[96]` through the drain's bypass multiplexer (shadow to coalescer to kernel). A path through a unit needs 40 ps of minimum delay, plus 13 ps here between the early and late clock arrival at the reference register, and has 27.6 ps of setup slack at WC, so the repair stopped. Taking the bypass operands from a register in the coalescer would remove the path. |
 
 ## Layout
 
@@ -161,18 +165,53 @@ and timing constraints (`syn/tio_obt.sdc`), at 2.560 ns with separate minimum
 and maximum delays on every port, at the slow (WC) and fast (BC) corners. Each
 routed netlist is proved equal to its RTL, and the synthesized netlist of the
 whole block passes `smoke` in simulation and, started from unknown values,
-leaves reset with every control output known. One run gave:
+leaves reset with every control output known. Which tool runs each step is
+given in `tools/README.rst`.
 
-| Unit | Cells after layout | Macros | Worst setup slack WC / BC (ps) | Worst hold slack WC / BC (ps) | Router DRC | Equivalence |
-|---|---|---|---|---|---|---|
-| `tio_ingress` | 4,538 | 10 | 964.7 / 1304.2 | 51.5 / 22.6 | 0 | equal |
-| `tio_shadow` | 12,431 | 48 | 893.4 / 1536.4 | 51.9 / 24.6 | 0 | equal |
-| `tio_coalescer` | 13,544 | 21 | 258.0 / 1196.7 | 51.8 / 25.9 | 0 | equal |
-| `tio_kernel` | 23,671 | 4 | 337.3 / 1268.5 | 42.1 / 17.0 | 0 | equal |
-| `tio_matcher` | 4,026 | 0 | 263.4 / 1174.9 | 30.5 / 31.7 | 0 | equal |
-| `tio_queue_mgr` | 34,442 | 49 | 591.1 / 1392.6 | 79.6 / 37.6 | 0 | equal |
-| `tio_egress` | 4,566 | 0 | 356.3 / 964.4 | 30.7 / 30.8 | 0 | equal |
-| `tio_csr` | 6,846 | 0 | 1191.7 / 1383.4 | 24.0 / 22.6 | 0 | equal |
+### Port budgets
 
-Every net was routed in every unit. Cells after layout include the hold and
-repair buffers that the unit-level port constraints bring.
+A path between two units is timed in two halves, one in each unit's layout.
+`make budgets` (also run by `make pnr`) shares the period at every boundary
+from a synthesis of the whole block with the units kept apart. The maximum
+delays of the two sides must add up to at least the period plus 100 ps, which
+holds 60 ps of wire and 40 ps of skew between the two units' registers.
+
+Both bounds count from the clock at the unit's registers, since the block's
+clock tree reaches the registers of every unit at one time within that skew.
+After the tree is built, the maximum delays take the median register latency
+of the unit (WC), and the minimum delays take the clock arrival at that median
+register at each corner. Every minimum delay between units is -20 ps, which
+means a driver holds its outputs until 20 ps after its own edge and a
+receiver accepts data from 20 ps before its own edge. The two must add up to
+at most -40 ps at every boundary, which `make budgets` checks. The block's
+own ports keep their figures on the clock pin (inputs 50 ps minimum and
+500 ps maximum, outputs 0 ps and 500 ps).
+
+For example, the queue manager's registers are clocked about 490 ps after its
+clock pin. When the minimum delays counted from the pin, its layout padded
+every input from another unit by about that much to meet hold, with 16 hold
+buffers on `i_grant_core` alone.
+
+### Results
+
+`make pnr PNR_CORES=4 NPROC=4` on commit d98de7e gave the figures below in
+8 minutes 48 seconds in all. Slacks are the worst at each corner. Cells do not
+count fill and tap cells, and include the hold and repair buffers.
+
+| Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes |
+|---|---|---|---|---|---|---|---|---|
+| `tio_matcher` | 4,026 | 0 | 304.3 / 696.3 | 33.3 / 3.0 | 0 | 0 | equal | 0.7 |
+| `tio_egress` | 4,412 | 0 | 155.4 / 495.9 | 38.0 / 4.9 | 0 | 0 | equal | 0.8 |
+| `tio_csr` | 5,263 | 2 | -4.1 / 128.5 | 41.6 / 5.8 | 0 | 0 | equal | 0.8 |
+| `tio_ingress` | 3,960 | 10 | 100.6 / 189.1 | 44.4 / 2.1 | 0 | 0 | equal | 0.8 |
+| `tio_shadow` | 11,578 | 48 | 108.9 / 433.5 | 26.1 / 13.1 | 0 | 0 | equal | 1.6 |
+| `tio_coalescer` | 8,919 | 23 | 4.1 / 78.3 | 17.1 / -7.8 | 0 | 0 | equal | 1.0 |
+| `tio_kernel` | 21,493 | 4 | 125.9 / 329.6 | 38.4 / 8.4 | 0 | 0 | equal | 1.1 |
+| `tio_queue_mgr` | 16,951 | 57 | -35.5 / 292.2 | 30.5 / 6.3 | 0 | 0 | equal | 1.7 |
+
+The whole block's synthesized netlist passed `gate_smoke` and
+`gate_reset_from_x`. Three units miss, which are listed under known issues.
+The budget step also reports 38 nets from `o_job_bid` of the coalescer to the
+kernel that miss by up to 297 ps on synthesis times. Both sides met their
+budgets after layout (coalescer +4.1 ps, kernel +125.9 ps at WC), so these
+boundaries meet.
