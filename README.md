@@ -165,8 +165,7 @@ and timing constraints (`syn/tio_obt.sdc`), at 2.560 ns with separate minimum
 and maximum delays on every port, at the slow (WC) and fast (BC) corners. Each
 routed netlist is proved equal to its RTL, and the synthesized netlist of the
 whole block passes `smoke` in simulation and, started from unknown values,
-leaves reset with every control output known. Which tool runs each step is
-given in `tools/README.rst`.
+leaves reset with every control output known.
 
 ### Port budgets
 
