@@ -119,10 +119,7 @@ new batch, and markers that came earlier stay with the batch being split off.
 The drain must know whether a batch has markers as soon as it reads the
 batch's first entry (see Marker credits), and the batch queue is read far too
 late for that. So a third memory beside the rings, the flag memory, holds
-one bit per ring entry and is read together with the operand ring. It is a
-memory wrapper kept in flops, because on macros its 160 bits would fill one
-column of a 128x64 and one of a 32x46 register file, about three times the
-area of the flops. The entry
+one bit per ring entry and is read together with the operand ring. The entry
 that opens a batch (a marker entry, or the first entry of a list) writes its
 flag when it is allocated, set if its beat carries markers. Markers held in
 ``mark_open_r`` set the flag of the open batch's first entry
@@ -378,11 +375,11 @@ cases occur.
 Size and timing
 ---------------
 
-Synthesis of the whole block (``make synth``) gives the coalescer 5,589
-standard cells beside 21 register-file macros, of which the flag memory in
-flops takes about 790 cells. On two macros instead, the same unit was 4,801
-cells with 23 macros, and the block's total area (standard cells and macros)
-was 255 um2 larger. An earlier run with
+Synthesis of the unit alone on ASAP7 at the slow corner (``make synth`` with
+``SYNTH_TOP=tio_coalescer``) gives 4,804 standard cells (905 flops) beside
+23 register-file macros. The same run without the marker credits gave 4,723
+cells and 21 macros. With the flags in flops instead of the flag memory it
+gave 5,657 cells, which is why two macros hold 160 bits. An earlier run with
 a two-entry list gave 1,522 cells, so the 64-entry list with its compare and
 write enables costs about 3,350 cells, some 52 per entry. The worst path runs
 from the beat through the list compare into the batch queue pointer and meets

@@ -184,9 +184,7 @@ the macros with exactly 14 multipliers. On ASAP7 every flop bit costs about
 three cells (the flop, the inverter that keeps its polarity and the enable
 multiplexer), so wide stores that are not read in parallel live in memories
 behind the RAM wrappers, even where they are smaller than the wrapper's
-default of 4,096 bits. A store stays in flops where the macros would take
-more area than the flops, because area, not the cell count, comes first. The
-budget below leaves 500 cells of reserve, and the top level takes 9 cells.
+default of 4,096 bits. The budget below leaves about 1,000 cells of reserve.
 The measured figures come from ``make synth``.
 
 .. list-table::
@@ -198,21 +196,20 @@ The measured figures come from ``make synth``.
      - Stores kept in memories instead of flops
    * - Ingress and map
      - 2,200
-     - 1,926
+     - 1,997
      - forward and reverse maps (the unmapped counter became an event)
    * - Shadow
      - 4,800
      - 4,476
      - bid and ask rows with the batch masks
    * - Coalescer
-     - 5,800
-     - 5,589
-     - operand, header and batch rings (the split counter became an
-       event). The 160 marker flags stay in flops, which is smaller than
-       two macros with one used column each
+     - 5,100
+     - 4,822
+     - operand, header and batch rings, marker flags (the split counter
+       became an event)
    * - Depth kernel
      - 17,200
-     - 16,820
+     - 16,793
      - pre-sum table of the eight kernel sets
    * - Matcher
      - 2,600
@@ -220,24 +217,24 @@ The measured figures come from ``make synth``.
      - none
    * - Queue manager
      - 9,000
-     - 8,572
+     - 8,578
      - state rows, subscriptions, record store and the eight queues of
        pending slots (one 32 x 46 register file each, which replaced 2,304
        flops and two read ports a queue), drop and conflation counters moved
        to the register unit
    * - Arbiter and egress
      - 4,000
-     - 3,769
+     - 3,782
      - none
    * - Registers
      - 3,900
-     - 3,706
+     - 3,592
      - the 18 counters (one 32 x 46 register file with a 4- or 5-bit
        pre-count per counter) and the weights of the eight kernel sets (one
        32 x 46 register file, which replaced 480 flops)
    * - Total
-     - 49,500
-     - 47,301
+     - 48,800
+     - 46,483
      -
 
 The largest flop stores left are the dirty list of the open batch (704

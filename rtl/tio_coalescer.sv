@@ -371,12 +371,12 @@ module tio_coalescer
   assign flag_wen   = p1_opens_r || p1_late_mark_r;
   assign flag_waddr = p1_late_mark_r ? p1_open_first_r : p1_idx_r;
 
-  // Flops, because on macros the 160 flags would fill one column of a 128x64
-  // and of a 32x46 register file, about three times the area of the flops.
+  // A 160 x 1 array in flops costs some 900 cells with its decoder and read
+  // multiplexer, so it is kept on macros even though it is small.
   tio_ram_1r1w #(
       .DEPTH    (OPRING_DEPTH),
       .WIDTH    (1),
-      .USE_MACRO(1'b0)
+      .USE_MACRO(1'b1)
   ) u_mark_flags (
       .i_clk  (i_clk),
       .i_ren  (operand_ren && i_rst_n),
