@@ -184,7 +184,8 @@ the macros with exactly 14 multipliers. On ASAP7 every flop bit costs about
 three cells (the flop, the inverter that keeps its polarity and the enable
 multiplexer), so wide stores that are not read in parallel live in memories
 behind the RAM wrappers, even where they are smaller than the wrapper's
-default of 4,096 bits. The budget below leaves about 1,000 cells of reserve.
+default of 4,096 bits. The budget below leaves about 1,200 cells of reserve,
+and the top level takes 9 cells.
 The measured figures come from ``make synth``.
 
 .. list-table::
@@ -196,28 +197,28 @@ The measured figures come from ``make synth``.
      - Stores kept in memories instead of flops
    * - Ingress and map
      - 2,200
-     - 1,997
+     - 1,954
      - forward and reverse maps (the unmapped counter became an event)
    * - Shadow
      - 4,800
-     - 4,476
+     - 4,477
      - bid and ask rows with the batch masks
    * - Coalescer
      - 5,100
-     - 4,822
+     - 4,801
      - operand, header and batch rings, marker flags (the split counter
        became an event)
    * - Depth kernel
      - 17,200
-     - 16,793
+     - 16,808
      - pre-sum table of the eight kernel sets
    * - Matcher
      - 2,600
-     - 2,434
+     - 2,449
      - none
    * - Queue manager
      - 9,000
-     - 8,578
+     - 8,561
      - state rows, subscriptions, record store and the eight queues of
        pending slots (one 32 x 46 register file each, which replaced 2,304
        flops and two read ports a queue), drop and conflation counters moved
@@ -228,16 +229,22 @@ The measured figures come from ``make synth``.
      - none
    * - Registers
      - 3,900
-     - 3,592
+     - 3,682
      - the 18 counters (one 32 x 46 register file with a 4- or 5-bit
        pre-count per counter) and the weights of the eight kernel sets (one
        32 x 46 register file, which replaced 480 flops)
    * - Total
      - 48,800
-     - 46,483
+     - 46,523
      -
 
 The largest flop stores left are the dirty list of the open batch (704
 flops, searched by every event), the per-core configuration that the matcher
 reads for all cores at once (552 flops), the 14 multipliers' pipeline
 registers (1,274 flops) and the egress output buffer (516 flops).
+
+The 160 marker flags of the drain sit on two register-file macros (a 128x64
+and a 32x46) that use one column each, which ``make synth`` reports as the
+least used macros. Kept in flops they take about 790 cells and 255 um2 less
+area in all, but the equivalence check of the routed coalescer then gave no
+answer within its time, so the release keeps them on macros.
