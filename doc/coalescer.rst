@@ -378,8 +378,11 @@ Size and timing
 Synthesis of the unit alone on ASAP7 at the slow corner (``make synth`` with
 ``SYNTH_TOP=tio_coalescer``) gives 4,804 standard cells (905 flops) beside
 23 register-file macros. The same run without the marker credits gave 4,723
-cells and 21 macros. With the flags in flops instead of the flag memory it
-gave 5,657 cells, which is why two macros hold 160 bits. An earlier run with
+cells and 21 macros. With the flags in a flop array read by the drain's
+address it gave 5,657 cells. The flag memory kept in flops (the same wrapper
+without macros) takes about 790 cells and 255 um2 less area in all than the
+two macros, each with one used column, but the equivalence check of the
+routed unit gave no answer with it, so the release keeps the macros. An earlier run with
 a two-entry list gave 1,522 cells, so the 64-entry list with its compare and
 write enables costs about 3,350 cells, some 52 per entry. The worst path runs
 from the beat through the list compare into the batch queue pointer and meets

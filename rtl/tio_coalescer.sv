@@ -371,8 +371,8 @@ module tio_coalescer
   assign flag_wen   = p1_opens_r || p1_late_mark_r;
   assign flag_waddr = p1_late_mark_r ? p1_open_first_r : p1_idx_r;
 
-  // A 160 x 1 array in flops costs some 900 cells with its decoder and read
-  // multiplexer, so it is kept on macros even though it is small.
+  // On macros although small: in flops the flags take some 790 cells, and the
+  // equivalence check of the routed unit then gave no answer.
   tio_ram_1r1w #(
       .DEPTH    (OPRING_DEPTH),
       .WIDTH    (1),
