@@ -896,10 +896,12 @@ stayed, with one space less of alignment, so its row keeps the same fault
 with the old text respaced. It had been taken for gone at first, and a draw
 (``--count 1 --seed 3 --units queue_mgr --kind data``) added M033 in its
 place. M033 stays, so the table holds 31 rows. After the lane, the register
-unit and the drain were restructured, twelve rows stood at other lines and were given their new line numbers, with the old
-and new text unchanged. The text of M003 (``if (o_kset_wr_valid)``) now
-occurs twice in the register unit, and its row points at the one that updates
-the kernel command register, as before. Every test named in the table is
+unit and the drain were restructured, twelve rows stood at other lines and
+were given their new line numbers, with the old and new text unchanged. The
+text of M003 (``if (o_kset_wr_valid)``) now occurs twice in the register
+unit, and its row points at the one that updates the kernel command register,
+as before. Its line number moved once more when the credit outputs of the
+register unit became registers. Every test named in the table is
 still in the test list.
 
 A survivor gets a test that kills it, an equivalence proof, or one of at most

@@ -50,6 +50,13 @@ is written in SystemVerilog for ASAP7.
              counters, reset sweep
 ```
 
+## Release
+
+This is release 1.0 of Tioga-OBT. Every feature below is in the RTL and
+tested at the top level. The known-issues list at the end holds no data
+corruption and no hang of the block, but it holds one case in which a single
+core's deliveries wait without a bound while a particular legal stream lasts.
+
 ## Features
 
 - 128-bit AXI4-Stream input of level events (update, insert, delete, resync),
@@ -66,29 +73,35 @@ is written in SystemVerilog for ASAP7.
   differences saturated to 32 bits.
 - Per-core interest masks, output select and threshold, subscription bitmaps.
 - Eight conflating queues of 32 records plus one staged record, with
-  drop-oldest and resync, and per-core drop and conflation counters.
+  drop-oldest and resync. The queues of pending slots are kept in register-file
+  memories, and a dropped record's state is written as resync at once.
 - Four strict priorities with round robin and aging, 16-bit credits, and a
   128-bit AXI4-Stream output with TDEST naming the core.
 - APB4 registers, a C register header (`sw/tio_regs.h`) and a 512-cycle memory
-  sweep after reset.
+  sweep after reset. The 18 event counters (drops and conflations per core,
+  unmapped events, batch splits) are 32 bits wide and live in a counter memory
+  with small pre-counts, and a read returns the exact count of the events
+  before its setup cycle.
 
-The specification is `doc/interface.rst`. `doc/design.rst` gives the units
-and their contracts, each unit has a page of its own in `doc/`, and
-`doc/verification.rst` describes the testbench, the reference models and the
-test plan. `doc/design_review.rst` keeps the review findings.
+The specification is `doc/interface.rst`. `doc/design.rst` gives the units,
+their contracts and the cell budget, each unit has a page of its own in
+`doc/`, and `doc/verification.rst` describes the testbench, the reference
+models, the test plan, the cover points and the planted faults.
+`doc/design_review.rst` keeps the review findings with the check behind each.
 
-## Layout
+## Repository
 
 | Folder | Contents |
 |---|---|
 | `rtl/` | The design, `tio_obt.f` lists it in compile order. `rtl/ram/` holds the memory wrappers and the simulation models of the macros (`models.f`). |
-| `dv/tb/` | Top-level testbench, bus-functional tasks and tests |
+| `dv/tb/` | Top-level testbench, bus-functional tasks, tests and testbench cover points |
 | `dv/model/` | C transaction model and C arbiter model, linked over DPI-C |
-| `dv/unit/` | Unit testbenches of the kernel and the queue manager |
+| `dv/unit/` | Unit testbenches of the kernel, the queue manager (with its bound properties) and the counters |
 | `dv/tests/` | Test list, the Verilator subset, known failures |
+| `dv/coverage/` | Required cover points and the coverage exclusions |
 | `dv/mutants/` | Planted faults (deliberate test bugs) and the proofs of the equivalent ones |
 | `formal/` | Equivalence and property proofs |
-| `syn/` | Timing constraints, synthesis and layout settings |
+| `syn/` | Timing constraints, port budgets, synthesis and layout settings |
 | `sw/` | C register header |
 | `scripts/` | Kernel matrix check, mutant draw, coverage and proof runners |
 | `tools/` | Everything that names a particular tool, see `tools/README.rst` |
@@ -104,29 +117,37 @@ The test command is `make lint elab test coverage formal mutants`, which
 | `make elab` | Reads the whole design for synthesis and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | Every test of `dv/tests/list.txt` in the simulator, and the tests of `dv/tests/verilator.txt` in Verilator |
 | `make synth` | Synthesis at the ASAP7 slow corner with the macros, summary in `build/synth/summary.txt` |
-| `make coverage` | Line and branch coverage of the top-level tests in Verilator |
-| `make formal` | The proofs of `formal/proofs.txt` |
+| `make coverage` | Line and branch coverage of the top-level tests in Verilator, and the required cover points |
+| `make formal` | The proofs of `formal/proofs.txt`, side by side on up to `NPROC` cores |
 | `make mutants` | Each planted fault of `dv/mutants/table.csv` on a copy of the RTL, against its test |
-| `make pnr` | Release layout per unit at both corners, equivalence of each routed netlist, and runs of the synthesized netlist |
+| `make budgets` | Port budgets of the units from the whole block's synthesis, and the check that they add up at every boundary |
+| `make pnr` | Release layout per unit at both corners under the port budgets, equivalence of each routed netlist, and runs of the synthesized netlist |
 
 Which tool runs each step, and the versions used, are in `tools/README.rst`.
+
+{CI_TIMES}
 
 ## Measured results
 
 Each figure names the make target that measured it. Synthesis figures are at
-the ASAP7 slow corner with the layout estimate of wire loads.
+the ASAP7 slow corner with the layout estimate of wire loads, from the release
+RTL (commit fb294e6, the same synthesis that the release `make pnr` run below
+starts with).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Multipliers | exactly 14 | 14 (`tio_mult` instances, no other multiply) | `make synth` |
 | Standard cells outside the macros | below 50,000 | 46,523 | `make synth` |
+| Area | | 6,506 um2 of standard cells and 34,113 um2 of macros (144), 40,619 um2 in all | `make synth` |
 | Worst setup slack at 2.560 ns | not negative | +38 ps (layout estimate) | `make synth` |
 | Latency, closing handshake of a one-event batch to its beat, idle priority-3 core with credit | at most 16 cycles | 15 cycles, closing handshake on even and on odd cycles | `make test` (`latency`) |
 | Event rate in a 100,000-event run within the rate bound, with remaps, unmapped batches and credit writes | `o_s_tready` high every cycle | 100,061 events in 100,061 cycles, no stall | `make test` (`throughput`) |
-| Line and branch coverage of the top-level tests | at least 90 % each | 99.2 % of lines, 98.7 % of branches | `make coverage` |
-| Planted faults (deliberate test bugs) | 30, at most two waived | 27 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Line and branch coverage of the top-level tests | at least 90 % each | {COVERAGE} | `make coverage` |
+| Required cover points | every one hit | {COVER_POINTS} | `make coverage` |
+| Planted faults (deliberate test bugs) | 30, at most two waived | 31 rows: 28 killed, 2 proved equivalent, 1 waived | `make mutants` |
 
-Cells per unit from `make synth` on commit d98de7e:
+Cells per unit from `make synth` (the budget per unit is in the design
+document, section Cell budget):
 
 | Unit | Cells | Macros |
 |---|---|---|
@@ -138,24 +159,20 @@ Cells per unit from `make synth` on commit d98de7e:
 | `tio_queue_mgr` | 8,561 | 57 |
 | `tio_egress` | 3,782 | 0 |
 | `tio_csr` | 3,682 | 2 |
-
-The top level adds 9 cells. The standard cells take 6,506.3 um2 and the 144
-macros 34,112.6 um2.
+| top level | 9 | 0 |
 
 ## Known issues
 
 | Issue | Reason and state |
 |---|---|
-| `remap_burst` fails (known failure) | Map calls made while the stream is idle and the drain is still working through a long batch queue their markers behind its jobs, and the drain sends them to the queue manager in consecutive cycles. The queue manager needs them at least four cycles apart, and its assertion `a_mark_spacing` fires. The drain must pace marker entries. |
+| Layout of three units misses by a few picoseconds | After two attempts, `make pnr` still reports -35.5 ps of setup slack at WC in the queue manager, -4.1 ps of setup slack at WC in the register unit and -7.8 ps of hold slack at BC in the coalescer (the first attempt missed in four units, by up to -76 ps of setup and -130 ps of hold). Every miss is on a path between units that the port budgets share out. The queue manager path runs from the egress grant (`i_grant_core`) into the lane queue counters, the register unit path from `prio_r` through the egress grant into the queue manager, and the coalescer hold path from `i_upd` through the drain's bypass multiplexer to the kernel. Registering the grant before the lane counters, the priorities in the egress, and the bypass operands in the coalescer would remove them, at the cost of one cycle of latency for the grant and the bypass. |
+| Unit layouts assume a balanced block clock tree | The port budgets count every unit's ports from the median clock latency of its own registers, and allow 40 ps of skew between units. No layout of the whole block builds or checks that tree. |
 | Kernel proof at reduced widths only | `make formal` proves the factorized kernel equal to the direct form at 1-bit levels, 1-bit weights and 3-bit saturation, and the Booth multiplier alone at 8 x 6 bits. Wider kernel proofs ran past 15 minutes without an answer. Full-width correctness rests on the unit test (122,000 outputs checked) and the top-level tests. |
-| Queue manager proof is bounded | `make formal` proves the queue manager's invariants at two cores, four slots and rings of four and two places, bounded at depth 24 from reset, in 13 minutes or more a task, which takes continuous integration past its half-hour aim. The proof sees only delivered records, so a record that is never delivered breaks none of its properties. |
-| Cover points | `make coverage` measures lines and branches, but the test plan's cover points are not written as cover properties yet, so it reports none. The directed corner cases show that they reached their cycles through test checks instead. |
-| Register writes during traffic | No test changes `INTEREST`, `CFG` or `THRESHOLD` while jobs are in flight. `SUB` and kernel sets are changed under traffic. |
-| Remap engine retry | The top-level tests never make a map word write-back meet a remap engine write in one cycle, so those two retry branches are reached only by the unit's own checks during design. |
+| Queue manager proof is partly bounded | `make formal` proves by induction that a slot is never pending twice in one core, that resync comes with an all-ones mask and that a granted record carries its slot's latest seq, at two cores and four slots with queues of two and four places. The kept levels, live places, marker discards, seq order and staging progress are checked from reset to 40 cycles (queue of two) and 32 cycles (queue of four), and progress with every staged core granted to 64 cycles. Grant progress is the egress's and is not proved. |
+| A core's queue can starve behind a full-rate job stream on its head slot | A job on a lane's head slot every two cycles (a legal stream of two-event batches on one instrument) holds that lane's stagings for as long as it lasts, because the staging waits for a job on the head slot to fold in first. The core then gets no beat, its queue fills and drops with resync, and delivery resumes as soon as the stream leaves the slot for one job. A lane that drops or restages after every job at the full job rate likewise holds its markers, so the drain holds the next marker and the jobs behind it until the stream pauses. No level is lost without resync, but the wait has no bound while such a stream lasts. Letting the committing job stage the head record it folds into would remove the wait. |
+| Marker entries and the operand ring space | A map call at an idle stream takes an operand ring entry for its markers without the space check that holds events back. Map calls are one at a time and the drain returns marker credits within a few cycles of the last job, so the ring cannot fill this way at the call rate the register sequence allows, but no test or proof bounds it. |
+| Planted fault M006 is killed from a random start only | The matcher's marker valid resetting to one is seen only by `smoke_random_init` and `random_init`, through the drain's credit assertion. No test with a fixed start state resets right after a marker batch. |
 | Waived planted fault M030 | The descriptor count reset to all ones only moves the point at which an overloaded stream stalls (146 instead of 149 open batches), which the specification leaves free. |
-| Queue manager setup at WC, -35.5 ps | Path from `i_grant_core[2]` (egress grant) to `g_lane[0].u_lane.count_r[4]`. The input budget is 1,373 ps after the clock, the lane counter logic takes about 720 ps, and 13 hold buffers take about 330 ps. Six sit on the input net and seven at the counter's D pin, where they fix hold for other registers, because the unit's clock tree spreads its registers from 230 to 497 ps. Registering the grant in the queue manager before the lane counters would remove the path. |
-| Register unit setup at WC, -4.1 ps | Path from `prio_r[14]` through `o_prio[14]`, which feeds the egress grant and from there `i_grant_core` of the queue manager. The register unit gets 114 ps for a flop, its inverter and an output buffer (125 ps after layout). The egress side of the same port has more than 1,000 ps to spare, so registering `i_prio` in the egress (a configuration value) would take the register unit out of the chain. |
-| Coalescer hold at BC, -7.8 ps | Path from `i_upd[128]` to `o_job_ask[96]` through the drain's bypass multiplexer (shadow to coalescer to kernel). A path through a unit needs 40 ps of minimum delay, plus 13 ps here between the early and late clock arrival at the reference register, and has 27.6 ps of setup slack at WC, so the repair stopped. Taking the bypass operands from a register in the coalescer would remove the path. |
 
 ## Layout
 
@@ -174,17 +191,20 @@ A path between two units is timed in two halves, one in each unit's layout.
 from a synthesis of the whole block with the units kept apart. The maximum
 delays of the two sides must add up to at least the period plus 100 ps, which
 holds 60 ps of wire and 40 ps of skew between the two units' registers.
+A port that is registered on both sides needs almost none of the period, and
+a path that runs through a unit from one boundary to the next gets the time
+between its two budgets.
 
 Both bounds count from the clock at the unit's registers, since the block's
-clock tree reaches the registers of every unit at one time within that skew.
-After the tree is built, the maximum delays take the median register latency
-of the unit (WC), and the minimum delays take the clock arrival at that median
-register at each corner. Every minimum delay between units is -20 ps, which
-means a driver holds its outputs until 20 ps after its own edge and a
-receiver accepts data from 20 ps before its own edge. The two must add up to
-at most -40 ps at every boundary, which `make budgets` checks. The block's
-own ports keep their figures on the clock pin (inputs 50 ps minimum and
-500 ps maximum, outputs 0 ps and 500 ps).
+clock tree is taken to reach the registers of every unit at one time within
+that skew. After the tree is built, the maximum delays take the median
+register latency of the unit (WC), and the minimum delays take the clock
+arrival at that median register at each corner. Every minimum delay between
+units is -20 ps, which means a driver holds its outputs until 20 ps after its
+own edge and a receiver accepts data from 20 ps before its own edge. The two
+must add up to at most -40 ps at every boundary, which `make budgets` checks.
+The block's own ports keep their figures on the clock pin (inputs 50 ps
+minimum and 500 ps maximum, outputs 0 ps and 500 ps).
 
 For example, the queue manager's registers are clocked about 490 ps after its
 clock pin. When the minimum delays counted from the pin, its layout padded
@@ -193,9 +213,10 @@ buffers on `i_grant_core` alone.
 
 ### Results
 
-`make pnr PNR_CORES=4 NPROC=4` on commit d98de7e gave the figures below in
-8 minutes 48 seconds in all. Slacks are the worst at each corner. Cells do not
-count fill and tap cells, and include the hold and repair buffers.
+`make pnr PNR_CORES=6 NPROC=6` on the release RTL (commit fb294e6) gave the
+figures below in 8 minutes 13 seconds in all. Slacks are the worst at each
+corner. Cells do not count fill and tap cells, and include the hold and
+repair buffers.
 
 | Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes |
 |---|---|---|---|---|---|---|---|---|
@@ -203,14 +224,14 @@ count fill and tap cells, and include the hold and repair buffers.
 | `tio_egress` | 4,412 | 0 | 155.4 / 495.9 | 38.0 / 4.9 | 0 | 0 | equal | 0.8 |
 | `tio_csr` | 5,263 | 2 | -4.1 / 128.5 | 41.6 / 5.8 | 0 | 0 | equal | 0.8 |
 | `tio_ingress` | 3,960 | 10 | 100.6 / 189.1 | 44.4 / 2.1 | 0 | 0 | equal | 0.8 |
-| `tio_shadow` | 11,578 | 48 | 108.9 / 433.5 | 26.1 / 13.1 | 0 | 0 | equal | 1.6 |
+| `tio_shadow` | 11,578 | 48 | 108.9 / 433.5 | 26.1 / 13.1 | 0 | 0 | equal | 1.4 |
 | `tio_coalescer` | 8,919 | 23 | 4.1 / 78.3 | 17.1 / -7.8 | 0 | 0 | equal | 1.0 |
-| `tio_kernel` | 21,493 | 4 | 125.9 / 329.6 | 38.4 / 8.4 | 0 | 0 | equal | 1.1 |
-| `tio_queue_mgr` | 16,951 | 57 | -35.5 / 292.2 | 30.5 / 6.3 | 0 | 0 | equal | 1.7 |
+| `tio_kernel` | 21,493 | 4 | 125.9 / 329.6 | 38.4 / 8.4 | 0 | 0 | equal | 1.2 |
+| `tio_queue_mgr` | 16,951 | 57 | -35.5 / 292.2 | 30.5 / 6.3 | 0 | 0 | equal | 1.4 |
 
 The whole block's synthesized netlist passed `gate_smoke` and
-`gate_reset_from_x`. Three units miss, which are listed under known issues.
-The budget step also reports 38 nets from `o_job_bid` of the coalescer to the
-kernel that miss by up to 297 ps on synthesis times. Both sides met their
-budgets after layout (coalescer +4.1 ps, kernel +125.9 ps at WC), so these
-boundaries meet.
+`gate_reset_from_x`. Three units miss by a few picoseconds, which are listed
+under known issues. The budget step also reports 38 nets from `o_job_bid` of
+the coalescer to the kernel that miss by up to 297 ps on synthesis times.
+Both sides met their budgets after layout (coalescer +4.1 ps, kernel
++125.9 ps at WC), so these boundaries meet.
