@@ -125,7 +125,21 @@ The test command is `make lint elab test coverage formal mutants`, which
 
 Which tool runs each step, and the versions used, are in `tools/README.rst`.
 
-{CI_TIMES}
+Continuous integration (`.ci/run`) runs the six stages in a fresh clone and
+prints the wall time of each. On an 8-core machine of the reference kind, one
+run of the release RTL took:
+
+| Stage | Wall time | Aim |
+|---|---|---|
+| `make lint` | 3 s | lint, elaboration and tests within 10 minutes |
+| `make elab` | 1 s | |
+| `make test` | 146 s | |
+| `make coverage` | 22 s | coverage, proofs and planted faults within 30 minutes |
+| `make formal` | 133 s | |
+| `make mutants` | 100 s | |
+
+On a machine with fewer cores `make test`, `make formal` and `make mutants`
+take longer, since they run their jobs side by side on `NPROC` cores.
 
 ## Measured results
 
@@ -142,8 +156,8 @@ starts with).
 | Worst setup slack at 2.560 ns | not negative | +38 ps (layout estimate) | `make synth` |
 | Latency, closing handshake of a one-event batch to its beat, idle priority-3 core with credit | at most 16 cycles | 15 cycles, closing handshake on even and on odd cycles | `make test` (`latency`) |
 | Event rate in a 100,000-event run within the rate bound, with remaps, unmapped batches and credit writes | `o_s_tready` high every cycle | 100,061 events in 100,061 cycles, no stall | `make test` (`throughput`) |
-| Line and branch coverage of the top-level tests | at least 90 % each | {COVERAGE} | `make coverage` |
-| Required cover points | every one hit | {COVER_POINTS} | `make coverage` |
+| Line and branch coverage of the top-level tests | at least 90 % each | 98.8 % of lines, 99.3 % of branches | `make coverage` |
+| Required cover points | every one hit | 34 of 34 | `make coverage` |
 | Planted faults (deliberate test bugs) | 30, at most two waived | 31 rows: 28 killed, 2 proved equivalent, 1 waived | `make mutants` |
 
 Cells per unit from `make synth` (the budget per unit is in the design
