@@ -132,7 +132,7 @@ run of the release RTL took:
 | Stage | Wall time | Aim |
 |---|---|---|
 | `make lint` | 3 s | lint, elaboration and tests within 10 minutes |
-| `make elab` | 1 s | |
+| `make elab` | under 1 s | |
 | `make test` | 146 s | |
 | `make coverage` | 22 s | coverage, proofs and planted faults within 30 minutes |
 | `make formal` | 133 s | |
