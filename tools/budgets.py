@@ -20,10 +20,9 @@ import sys
 BUDGET_LINE = re.compile(
     r"^set_(input|output)_delay -(max|min) (\S+) -clock (clk_io|clk -add_delay) \[get_ports \{(\S+)\}\]$")
 
-# Clock of each bound in the budget files. Minimum delays between units
-# count from clk_io like the maximum delays, and those of the block's own
-# ports from clk.
-BLOCK_MIN_CLOCK = "clk -add_delay"
+# Clock of each bound in the budget files. Both bounds between units count
+# from clk_io, and both bounds of the block's own ports from clk at the pin.
+BLOCK_CLOCK = "clk -add_delay"
 BOUNDARY_CLOCK = "clk_io"
 
 
@@ -497,9 +496,9 @@ class Budget:
                     early = figures["boundary_output_min"]
                 else:
                     late, early = figures["output_delay_max"], figures["output_delay_min"]
-                early_clock = BOUNDARY_CLOCK if internal else BLOCK_MIN_CLOCK
-                lines[driver[1]].append(("output", "max", late, BOUNDARY_CLOCK, driver[2]))
-                lines[driver[1]].append(("output", "min", early, early_clock, driver[2]))
+                clock = BOUNDARY_CLOCK if internal else BLOCK_CLOCK
+                lines[driver[1]].append(("output", "max", late, clock, driver[2]))
+                lines[driver[1]].append(("output", "min", early, clock, driver[2]))
             for reader in readers:
                 if reader[0] != "unit":
                     continue
@@ -509,9 +508,9 @@ class Budget:
                     late, early = figures["input_delay_max"], figures["input_delay_min"]
                 else:
                     late, early = 0.0, 0.0
-                early_clock = BOUNDARY_CLOCK if internal else BLOCK_MIN_CLOCK
-                lines[reader[1]].append(("input", "max", late, BOUNDARY_CLOCK, reader[2]))
-                lines[reader[1]].append(("input", "min", early, early_clock, reader[2]))
+                clock = BOUNDARY_CLOCK if internal else BLOCK_CLOCK
+                lines[reader[1]].append(("input", "max", late, clock, reader[2]))
+                lines[reader[1]].append(("input", "min", early, clock, reader[2]))
         paths = {}
         for unit, entries in lines.items():
             path = os.path.join(folder, unit + ".sdc")
@@ -532,8 +531,6 @@ def read_budget_file(path):
             if not match:
                 raise BudgetError(f"{path}:{number}: line not understood")
             kind, bound, value, clock, bit = match.groups()
-            if bound == "max" and clock != BOUNDARY_CLOCK:
-                raise BudgetError(f"{path}:{number}: max delay on the wrong clock")
             key = (kind, bound, bit)
             if key in budgets:
                 raise BudgetError(f"{path}:{number}: {bit} has a second {kind} {bound} delay")
@@ -562,8 +559,8 @@ def check(boundaries, figures, folder, units):
             problems.append(f"{unit} {bit} has no {kind} {bound} delay")
             return None
         value, clock = entry
-        if bound == "min" and clock != BOUNDARY_CLOCK:
-            problems.append(f"{unit} {bit}: {kind} min delay between units is not on {BOUNDARY_CLOCK}")
+        if clock != BOUNDARY_CLOCK:
+            problems.append(f"{unit} {bit}: {kind} {bound} delay between units is not on {BOUNDARY_CLOCK}")
         return value
 
     boundaries_checked = 0
