@@ -2,7 +2,7 @@
 
 set clock_period 2560
 
-# Block ports
+# Block ports, both bounds on clk at the unit's clock pin
 set input_delay_max 500
 set input_delay_min 50
 set output_delay_max 500
