@@ -2,7 +2,10 @@ Design review
 =============
 
 The architecture plan was reviewed before design work by reviewers who had
-only the requirements and the plan, and read a second time later. Each finding
+only the requirements and the plan, and read a second time later. The
+restructuring for area (queues and counters in memories, written drops,
+marker credits, unit port budgets) was reviewed in the same way before its
+release. Each finding
 below came with a failing case, and the design takes the fix in the fourth
 column. The last column names the checks that show the fix at work, each with
 the make target that runs it: tests of the test list and the assertions they
@@ -175,3 +178,49 @@ Second review
      - Every job folds into every core's state, and the subscription only
        decides whether a record is queued.
      - ``resubscribe`` (``make test``)
+
+Review of the restructuring
+---------------------------
+
+The reviewers worked cases through the queues in memory, the written drops,
+the marker credits, the counter memory, the kernel weight memory, the credit
+registers and the port budgets. They found no case that loses, duplicates or
+reorders a record or a count, or that hangs, and the three faults below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Check (make target)
+   * - T1
+     - The unit budget files put the maximum delays of the block's own ports
+       on the virtual clock, which takes the median register latency of the
+       unit after the clock tree (about 490 ps in the queue manager). An
+       output of the block could then arrive that much later than its 500 ps
+       figure and still pass the unit's layout.
+     - Medium
+     - Both bounds of the block's own ports are on the clock pin, and the
+       budget check fails on a bound between units that is not on the
+       virtual clock.
+     - ``make budgets``, ``make pnr``
+   * - T2
+     - The specification said that the jobs behind a third marker wait until
+       the first two markers are applied, at most six cycles. A third marker
+       needs only the oldest bank entry, which is free three cycles after the
+       last job, and the wait is shorter.
+     - Low
+     - The specification states the oldest marker and three cycles, and the
+       third marker two cycles later.
+     - ``qm_unit_1``, ``qm_unit_2`` (``make test``), which measure the
+       landing of held markers
+   * - T3
+     - The queue manager page gave the drop write priority over a staging
+       clear. The two never meet in one cycle, so the order has no effect.
+     - Low
+     - The page says that they never meet.
+     - None, documentation only
+

@@ -363,10 +363,10 @@ still delivered.
 Markers of several map calls can follow each other closely, for example when
 calls are made at an idle stream while the block is still working through a
 backlog of batches. They are applied in job order whatever their spacing. The
-block applies at most two markers at a time, so the jobs behind a third one
-wait until the first two have been applied, which takes at most six cycles
-once no job is being applied. This only delays those jobs and never changes
-their records.
+block holds at most two markers at a time, so the jobs behind a third one
+wait until the oldest has been applied to every core. That takes at most
+three cycles once no job is being applied, and the third marker follows two
+cycles later. This only delays those jobs and never changes their records.
 
 Events for an unmapped instrument are dropped and counted in ``UNMAPPED``. A
 closing event for an unmapped instrument still closes its batch.

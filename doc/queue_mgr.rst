@@ -100,8 +100,8 @@ register.
 
 Every cycle without a job arrival reads the state row of the lane's queue
 head, for a staging or to learn whether a drop took a live record. Every
-cycle without a job commit can write one row for the other side: a drop, a
-staging clear or a marker, in that order of priority.
+cycle without a job commit can write one row for the other side: a staging
+clear or a drop (never both in one cycle), and otherwise a marker.
 
 .. list-table::
    :header-rows: 1
