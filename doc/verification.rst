@@ -678,6 +678,37 @@ accesses or map calls with traffic in ways the tests above do not.
        every other such round). Three seeds.
      - Tracker checks with ``D`` and ``RMAP`` of every slot.
 
+Unit testbenches
+----------------
+
+Three units also have a testbench of their own, each self-checking against
+its own reference and run by ``make test``. The queue manager's pages give
+the details of theirs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 35 40
+
+   * - Testbench
+     - Tests
+     - Checks
+   * - ``dv/unit/kernel``
+     - ``kernel_unit``
+     - The factorized kernel against the direct form on random and extreme
+       levels and weights, including saturation.
+   * - ``dv/unit/queue_mgr``
+     - ``qm_unit_1``, ``qm_unit_2``, ``qm_unit_long``,
+       ``qm_unit_random_init``
+     - Every record of all eight cores against a model of the per-core
+       record rules, directed corner cases, marker credits, and the
+       per-cycle properties of ``qm_props.sv`` that the proofs also check.
+   * - ``dv/unit/counters``
+     - ``counters_unit_1``, ``counters_unit_2``, ``counters_unit_long``
+     - Every counter read against cycle-exact reference counts, with events
+       at their highest rates, reads in the cycle of a flush of the same
+       counter, resets in traffic and counts past 0xFFFF_FFFF loaded into the
+       counter memory model.
+
 Cover points
 ------------
 
