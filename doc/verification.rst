@@ -682,8 +682,8 @@ Unit testbenches
 ----------------
 
 Three units also have a testbench of their own, each self-checking against
-its own reference and run by ``make test``. The queue manager's pages give
-the details of theirs.
+its own reference and run by ``make test``. The kernel and queue manager
+pages describe theirs in more detail.
 
 .. list-table::
    :header-rows: 1
