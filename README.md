@@ -179,7 +179,7 @@ document, section Cell budget):
 
 | Issue | Reason and state |
 |---|---|
-| Layout of three units misses by a few picoseconds | After two attempts, `make pnr` still reports -35.5 ps of setup slack at WC in the queue manager, -4.1 ps of setup slack at WC in the register unit and -7.8 ps of hold slack at BC in the coalescer (the first attempt missed in four units, by up to -76 ps of setup and -130 ps of hold). Every miss is on a path between units that the port budgets share out. The queue manager path runs from the egress grant (`i_grant_core`) into the lane queue counters, the register unit path from `prio_r` through the egress grant into the queue manager, and the coalescer hold path from `i_upd` through the drain's bypass multiplexer to the kernel. Registering the grant before the lane counters, the priorities in the egress, and the bypass operands in the coalescer would remove them, at the cost of one cycle of latency for the grant and the bypass. |
+| Layout of three units misses by a few picoseconds | After two attempts, `make pnr` still reports -35.5 ps of setup slack at WC in the queue manager, -6.9 ps of setup slack at WC in the register unit and -7.8 ps of hold slack at BC in the coalescer (the first attempt missed in four units, by up to -76 ps of setup and -130 ps of hold). Every miss is on a path between units that the port budgets share out. The queue manager path runs from the egress grant (`i_grant_core`) into the lane queue counters, the register unit path from `prio_r` through the egress grant into the queue manager, and the coalescer hold path from `i_upd` through the drain's bypass multiplexer to the kernel. Registering the grant before the lane counters, the priorities in the egress, and the bypass operands in the coalescer would remove them, at the cost of one cycle of latency for the grant and the bypass. |
 | Unit layouts assume a balanced block clock tree | The port budgets count every unit's ports from the median clock latency of its own registers, and allow 40 ps of skew between units. No layout of the whole block builds or checks that tree. |
 | Kernel proof at reduced widths only | `make formal` proves the factorized kernel equal to the direct form at 1-bit levels, 1-bit weights and 3-bit saturation, and the Booth multiplier alone at 8 x 6 bits. Wider kernel proofs ran past 15 minutes without an answer. Full-width correctness rests on the unit test (122,000 outputs checked) and the top-level tests. |
 | Queue manager proof is partly bounded | `make formal` proves by induction that a slot is never pending twice in one core, that resync comes with an all-ones mask and that a granted record carries its slot's latest seq, at two cores and four slots with queues of two and four places. The kept levels, live places, marker discards, seq order and staging progress are checked from reset to 40 cycles (queue of two) and 32 cycles (queue of four), and progress with every staged core granted to 64 cycles. Grant progress is the egress's and is not proved. |
@@ -227,21 +227,21 @@ buffers on `i_grant_core` alone.
 
 ### Results
 
-`make pnr PNR_CORES=6 NPROC=6` on the release RTL (commit fb294e6) gave the
-figures below in 8 minutes 13 seconds in all. Slacks are the worst at each
+`make pnr PNR_CORES=6 NPROC=6` on commit 5d85b11 (the release RTL, with the
+final port budgets) gave the figures below in 8 minutes 12 seconds in all. Slacks are the worst at each
 corner. Cells do not count fill and tap cells, and include the hold and
 repair buffers.
 
 | Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes |
 |---|---|---|---|---|---|---|---|---|
 | `tio_matcher` | 4,026 | 0 | 304.3 / 696.3 | 33.3 / 3.0 | 0 | 0 | equal | 0.7 |
-| `tio_egress` | 4,412 | 0 | 155.4 / 495.9 | 38.0 / 4.9 | 0 | 0 | equal | 0.8 |
-| `tio_csr` | 5,263 | 2 | -4.1 / 128.5 | 41.6 / 5.8 | 0 | 0 | equal | 0.8 |
-| `tio_ingress` | 3,960 | 10 | 100.6 / 189.1 | 44.4 / 2.1 | 0 | 0 | equal | 0.8 |
-| `tio_shadow` | 11,578 | 48 | 108.9 / 433.5 | 26.1 / 13.1 | 0 | 0 | equal | 1.4 |
-| `tio_coalescer` | 8,919 | 23 | 4.1 / 78.3 | 17.1 / -7.8 | 0 | 0 | equal | 1.0 |
+| `tio_egress` | 4,412 | 0 | 155.5 / 568.2 | 39.2 / 4.9 | 0 | 0 | equal | 0.8 |
+| `tio_csr` | 5,190 | 2 | -6.9 / 116.3 | 27.6 / 4.0 | 0 | 0 | equal | 0.8 |
+| `tio_ingress` | 3,960 | 10 | 100.6 / 189.1 | 44.4 / 2.1 | 0 | 0 | equal | 0.9 |
+| `tio_shadow` | 11,578 | 48 | 108.9 / 433.5 | 26.1 / 13.1 | 0 | 0 | equal | 1.3 |
+| `tio_coalescer` | 8,919 | 23 | 4.1 / 78.3 | 17.1 / -7.8 | 0 | 0 | equal | 0.9 |
 | `tio_kernel` | 21,493 | 4 | 125.9 / 329.6 | 38.4 / 8.4 | 0 | 0 | equal | 1.2 |
-| `tio_queue_mgr` | 16,951 | 57 | -35.5 / 292.2 | 30.5 / 6.3 | 0 | 0 | equal | 1.4 |
+| `tio_queue_mgr` | 16,951 | 57 | -35.5 / 292.2 | 30.5 / 6.3 | 0 | 0 | equal | 1.5 |
 
 The whole block's synthesized netlist passed `gate_smoke` and
 `gate_reset_from_x`. Three units miss by a few picoseconds, which are listed
