@@ -126,17 +126,17 @@ The test command is `make lint elab test coverage formal mutants`, which
 Which tool runs each step, and the versions used, are in `tools/README.rst`.
 
 Continuous integration (`.ci/run`) runs the six stages in a fresh clone and
-prints the wall time of each. On an 8-core machine of the reference kind, one
-run of the release RTL took:
+prints the wall time of each. On an 8-core machine of the reference kind, the
+run of the release (a clean clone, every stage passing) took:
 
 | Stage | Wall time | Aim |
 |---|---|---|
-| `make lint` | 3 s | lint, elaboration and tests within 10 minutes |
+| `make lint` | 2 s | lint, elaboration and tests within 10 minutes |
 | `make elab` | under 1 s | |
-| `make test` | 146 s | |
-| `make coverage` | 22 s | coverage, proofs and planted faults within 30 minutes |
-| `make formal` | 133 s | |
-| `make mutants` | 100 s | |
+| `make test` | 139 s | |
+| `make coverage` | 21 s | coverage, proofs and planted faults within 30 minutes |
+| `make formal` | 117 s | |
+| `make mutants` | 98 s | |
 
 On a machine with fewer cores `make test`, `make formal` and `make mutants`
 take longer, since they run their jobs side by side on `NPROC` cores.
