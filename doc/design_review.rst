@@ -182,9 +182,9 @@ Second review
 Review of the restructuring
 ---------------------------
 
-The reviewers worked cases through the queues in memory, the written drops,
+The review worked cases through the queues in memory, the written drops,
 the marker credits, the counter memory, the kernel weight memory, the credit
-registers and the port budgets. They found no case that loses, duplicates or
+registers and the port budgets. It found no case that loses, duplicates or
 reorders a record or a count, or that hangs, and the three faults below.
 
 .. list-table::
