@@ -12,7 +12,7 @@ module tio_coalescer_drain
     parameter int unsigned OPERAND_W = 2 + KSET_W + 2 * KERNEL_LEVELS * QTY_W,
     parameter int unsigned HEADER_W = SLOT_W + INSTR_W + MASK_W,
     parameter int unsigned BATCH_W = $bits(marker_t) + SEQ_W,
-    parameter int unsigned MARK_CREDITS = 2
+    parameter int unsigned MARK_CREDITS = MARK_BANK_DEPTH
 ) (
   input  logic                          i_clk,
   input  logic                          i_rst_n,

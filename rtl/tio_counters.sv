@@ -7,7 +7,6 @@
 module tio_counters
   import tio_pkg::*;
 #(
-  parameter int unsigned NUM_COUNTERS = 2 + 2 * NUM_CORES,
   parameter int unsigned INDEX_W = $clog2(NUM_COUNTERS)
 ) (
   input logic i_clk,
@@ -29,12 +28,6 @@ module tio_counters
   output logic                 o_read_valid,
   output count_t               o_read_data
 );
-
-  // Counter index
-  localparam int unsigned UNMAPPED = 0;
-  localparam int unsigned SPLITS = 1;
-  localparam int unsigned FIRST_DROPS = 2;
-  localparam int unsigned FIRST_CONFLATIONS = FIRST_DROPS + NUM_CORES;
 
   // Flush spacing
   //
@@ -92,10 +85,10 @@ module tio_counters
   count_t                    ram_wdata;
   count_t                    ram_rdata;
 
-  assign events[UNMAPPED] = i_unmapped_inc;
-  assign events[SPLITS] = i_split_inc;
-  assign events[FIRST_DROPS+:NUM_CORES] = i_drop_inc;
-  assign events[FIRST_CONFLATIONS+:NUM_CORES] = i_conflation_inc;
+  assign events[COUNTER_UNMAPPED] = i_unmapped_inc;
+  assign events[COUNTER_SPLITS] = i_split_inc;
+  assign events[COUNTER_DROPS+:NUM_CORES] = i_drop_inc;
+  assign events[COUNTER_CONFLATIONS+:NUM_CORES] = i_conflation_inc;
 
   // Flush select
   //
@@ -128,7 +121,7 @@ module tio_counters
 
   // Pre-counts
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_pre
-    localparam int unsigned WIDTH = (i < FIRST_DROPS) ? FAST_PRE_W : SLOW_PRE_W;
+    localparam int unsigned WIDTH = (i < COUNTER_DROPS) ? FAST_PRE_W : SLOW_PRE_W;
 
     logic [WIDTH-1:0] count_r;
     logic             clear;

@@ -113,13 +113,7 @@ module tio_csr
   localparam int unsigned RMAP_VALID_BIT = 31;
   localparam jsel_t J_MAX = jsel_t'(NUM_OUTPUTS - 1);
 
-  // Counter index, as tio_counters numbers them
-  localparam int unsigned NUM_COUNTERS = 2 + 2 * NUM_CORES;
   localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
-  localparam int unsigned COUNTER_UNMAPPED = 0;
-  localparam int unsigned COUNTER_SPLITS = 1;
-  localparam int unsigned COUNTER_DROPS = 2;
-  localparam int unsigned COUNTER_CONFLATIONS = COUNTER_DROPS + NUM_CORES;
 
   // Kernel set memory, two rows a set. The low row holds W0, W1 and W4, the
   // high row W2 and W3, so each register reads one row.
@@ -352,8 +346,7 @@ module tio_csr
   assign counter_read = decode && sel_counter && late_read && i_rst_n;
 
   tio_counters #(
-    .NUM_COUNTERS(NUM_COUNTERS),
-    .INDEX_W     (COUNTER_W)
+    .INDEX_W(COUNTER_W)
   ) u_counters (
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),

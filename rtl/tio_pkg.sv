@@ -53,6 +53,17 @@ package tio_pkg;
   // between the stream port and the coalescer plus one for a batch split.
   localparam int unsigned INGRESS_HEADROOM = 8;
 
+  // Remap markers that the queue manager's bank holds, and the drain's
+  // credits for them
+  localparam int unsigned MARK_BANK_DEPTH = 2;
+
+  // Event counters of the register unit, by index
+  localparam int unsigned NUM_COUNTERS = 2 + 2 * NUM_CORES;
+  localparam int unsigned COUNTER_UNMAPPED = 0;
+  localparam int unsigned COUNTER_SPLITS = 1;
+  localparam int unsigned COUNTER_DROPS = 2;
+  localparam int unsigned COUNTER_CONFLATIONS = COUNTER_DROPS + NUM_CORES;
+
   // Streams and bus
   localparam int unsigned TDATA_W = 128;
   localparam int unsigned APB_ADDR_W = 16;

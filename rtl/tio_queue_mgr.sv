@@ -58,7 +58,7 @@ module tio_queue_mgr
 
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
   localparam int unsigned CORE_BITS = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
-  localparam int unsigned MARK_DEPTH = 2;
+  localparam int unsigned MARK_DEPTH = tio_pkg::MARK_BANK_DEPTH;
   localparam int unsigned MARK_ITEMS = 2 * MARK_DEPTH;
   localparam int unsigned ITEM_LEAVE = 0;
   localparam int unsigned ITEM_ENTER = 1;
