@@ -32,6 +32,8 @@ SYNTH_MACRO_LIBS := $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(macro).li
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 
 # Units that make pnr lays out one at a time, smallest first, because the
-# whole block is past 40,000 cells
-PNR_UNITS ?= tio_matcher tio_egress tio_csr tio_ingress tio_shadow \
-             tio_coalescer tio_kernel tio_queue_mgr
+# whole block is past 40,000 cells. The port budgets always come from every
+# unit, so that PNR_UNITS can name a few of them.
+LAYOUT_UNITS := tio_matcher tio_egress tio_csr tio_ingress tio_shadow \
+                tio_coalescer tio_kernel tio_queue_mgr
+PNR_UNITS ?= $(LAYOUT_UNITS)
