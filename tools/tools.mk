@@ -37,7 +37,7 @@ MUTANT_RUN = python3 tools/run_mutants.py --table dv/mutants/table.csv \
 # units cannot meet them, which the layout summary reports as a failure.
 PNR_DIR     = $(BUILD)/pnr
 BUDGET_DIR  = $(PNR_DIR)/budgets
-BUDGET_ARGS = --build $(BUDGET_DIR) --units $(PNR_UNITS) --filelist $(RTL_LIST) \
+BUDGET_ARGS = --build $(BUDGET_DIR) --units $(LAYOUT_UNITS) --filelist $(RTL_LIST) \
   --sdc $(UNIT_SDC) --analysis-sdc $(BUDGET_SDC) \
   --std-libs '$(SYNTH_STD_LIBS)' --macro-libs '$(SYNTH_MACRO_LIBS)' \
   --dont-use '$(SYNTH_DONT_USE)' --reset $(SYNTH_RESET) --jobs $(NPROC)
