@@ -535,6 +535,12 @@ module tio_coalescer
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       ring_alloc |-> ring_used_r + RING_CNT_W'(ring_alloc_r) < RING_CNT_W'(OPRING_DEPTH));
 
+  // Every beat that takes entries, markers alone included, passed the space
+  // check when it entered the ingress
+  a_alloc_checked :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ring_alloc || desc_alloc != '0 |-> $past(space_ok_r, 2));
+
   // A 65th slot starts the next batch
   c_split_65th_slot :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) split);

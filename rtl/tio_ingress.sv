@@ -93,6 +93,7 @@ module tio_ingress
   marker_t                               mark;
 
   // Stage 1
+  logic                                  mark_space_r;
   logic                                  s1_valid_r;
   logic                                  s1_last_r;
   opcode_e                               s1_opcode_r;
@@ -224,6 +225,7 @@ module tio_ingress
     .i_accept      (accept),
     .i_accept_last (i_s_tlast),
     .i_accept_instr(in_instr),
+    .i_mark_space  (mark_space_r),
     .o_ctl_req     (ctl_req),
     .o_ctl_word    (ctl_word),
     .i_ctl_grant   (ctl_grant),
@@ -249,11 +251,13 @@ module tio_ingress
   // Stage 1 registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      swept_r    <= 1'b0;
-      s1_valid_r <= 1'b0;
+      swept_r      <= 1'b0;
+      mark_space_r <= 1'b0;
+      s1_valid_r   <= 1'b0;
     end else begin
-      swept_r    <= swept_r || i_init;
-      s1_valid_r <= accept;
+      swept_r      <= swept_r || i_init;
+      mark_space_r <= i_space_ok;
+      s1_valid_r   <= accept;
     end
   end
 

@@ -40,6 +40,9 @@ module tio_remap
   input logic   i_accept_last,
   input instr_t i_accept_instr,
 
+  // Ring space for a beat of markers alone
+  input logic i_mark_space,
+
   // Forward map control reads
   output logic                               o_ctl_req,
   output logic [WORD_ADDR_W-1:0]             o_ctl_word,
@@ -292,10 +295,16 @@ module tio_remap
   assign taken_nxt = !start && (taken_r || call_taken);
 
   // Markers
+  //
+  // Markers wait for the ring space that an event accepted in the cycle
+  // before would have had. A beat of markers alone then takes the place of
+  // such an event in the coalescer's headroom. An event in stage 1 had that
+  // space, so a marker never waits behind an event of its slot.
   assign new_now_valid = new_known_r || (got_r && (state_r == ST_READ));
   assign new_now_word = new_known_r ? word_r : i_fwd_rdata[new_addr[0]];
   assign new_now = entry_of(new_now_word, new_pos);
-  assign mark_emit = (state_r != ST_IDLE) && applied_s1_r && !marks_done_r && new_now_valid;
+  assign mark_emit = (state_r != ST_IDLE) && applied_s1_r && !marks_done_r && new_now_valid
+      && i_mark_space;
   assign mark_enter = call_r.map && new_moves;
   assign mark_leave = new_now[ENTRY_VALID_BIT]
       && (!call_r.map || (new_now[ENTRY_SLOT_LSB+:SLOT_W] != call_r.slot));
@@ -526,10 +535,17 @@ module tio_remap
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bubble |=> !o_bubble);
   a_bubble_grants :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_bubble && o_ctl_req |-> i_ctl_grant);
+  // The wait for ring space is the drain's, and is left out here
   a_marks_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    applied_s1_r && !marks_done_r && (state_r != ST_IDLE) && !i_init
-    |-> ##[0:BUBBLE_WAIT+4] mark_emit);
+    applied_s1_r && !marks_done_r && (state_r != ST_IDLE) && !i_init && i_mark_space
+    |-> ##[0:BUBBLE_WAIT+4] (mark_emit || !i_mark_space));
+  a_mark_event_space :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_window_call |-> i_mark_space);
+
+  c_marker_space_wait :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r != ST_IDLE) && applied_s1_r && !marks_done_r && new_now_valid && !i_mark_space);
 
   // Remap cases, told apart when the call's own word is written. The word
   // register still holds the called instrument's entry from before the call.
