@@ -280,7 +280,7 @@ def main():
             if args.top not in modules:
                 raise ReportError(f"top module {args.top} not found in {path}")
         children = instance_names(args.netlist, args.top)
-        period, estimate, ideal = parse_slack(args.log, args.slack)
+        period, estimate, unbuffered = parse_slack(args.log, args.slack)
         uses = macro_use(args.netlist, shapes)
     except (OSError, ReportError) as error:
         print(f"synth report: {error}", file=sys.stderr)
@@ -343,8 +343,11 @@ def main():
               f"{used:>11}{total:>10}{100.0 * used / total:>6.0f}%   {least[1]} "
               f"({least[2]} of {shape.bits} columns, {least[3]} of {shape.words} words)")
     print()
+    # The second figure times the netlist as written, in which a large
+    # fan-out can still hang on one small cell, so it says little about layout.
     print(f"worst setup slack: {estimate:.1f} ps at a period of {period:.0f} ps "
-          f"(estimate of the layout), {ideal:.1f} ps with ideal clock and wires")
+          f"(estimate of the layout), {unbuffered:.1f} ps in the written netlist "
+          f"before the fan-out buffering of layout")
 
     missed = []
     if mults + stray != MULT_TARGET:
