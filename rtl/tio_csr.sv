@@ -48,7 +48,7 @@ module tio_csr
   output mask_t      [NUM_CORES-1:0] o_interest,
   output jsel_t      [NUM_CORES-1:0] o_jsel,
   output threshold_t [NUM_CORES-1:0] o_threshold,
-  output prio_t      [NUM_CORES-1:0] o_prio,
+  output prio_t      [NUM_CORES-1:0] o_prio_nxt,
   output logic                       o_credit_valid,
   output core_t                      o_credit_core,
   output credit_t                    o_credit_n,
@@ -224,6 +224,7 @@ module tio_csr
   mask_t      [  NUM_CORES-1:0] interest_r;
   jsel_t      [  NUM_CORES-1:0] jsel_r;
   prio_t      [  NUM_CORES-1:0] prio_r;
+  prio_t      [  NUM_CORES-1:0] prio_nxt;
   threshold_t [  NUM_CORES-1:0] threshold_r;
 
   logic                         map_busy;
@@ -518,6 +519,39 @@ module tio_csr
   assign o_credit_core = credit_core_r;
   assign o_credit_n = credit_n_r;
 
+  // Priorities of the next cycle
+  //
+  // A CFG write is decoded in its setup cycle as well, and completes in the
+  // cycle after, because it has no wait state. The egress registers its
+  // effective levels from the priorities that hold in the next cycle, which
+  // then come from flops alone.
+  logic  prio_write_r;
+  core_t prio_core_r;
+  prio_t prio_value_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prio_write_r <= 1'b0;
+    end else begin
+      prio_write_r <= decode && i_pwrite && !access_error && sel_core
+          && (core_field == core_field_t'(FIELD_CFG));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (decode) begin
+      prio_core_r  <= core_index;
+      prio_value_r <= i_pwdata[CFG_PRIO_LSB+:PRIO_W];
+    end
+  end
+
+  always_comb begin
+    prio_nxt = prio_r;
+    if (prio_write_r) begin
+      prio_nxt[prio_core_r] = prio_value_r;
+    end
+  end
+
   // Register writes
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -566,8 +600,8 @@ module tio_csr
       end
       if (write_field == core_field_t'(FIELD_CFG)) begin
         jsel_r[core_index] <= i_pwdata[CFG_J_LSB+:J_W];
-        prio_r[core_index] <= i_pwdata[CFG_PRIO_LSB+:PRIO_W];
       end
+      prio_r <= prio_nxt;
       if (write_field == core_field_t'(FIELD_THRESHOLD)) begin
         threshold_r[core_index] <= i_pwdata;
       end
@@ -576,7 +610,7 @@ module tio_csr
 
   assign o_interest = interest_r;
   assign o_jsel = jsel_r;
-  assign o_prio = prio_r;
+  assign o_prio_nxt = prio_nxt;
   assign o_threshold = threshold_r;
 
   // Reset sweep
@@ -676,6 +710,14 @@ module tio_csr
   a_credit_write_sent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (write_field == core_field_t'(FIELD_CREDIT)) |-> o_credit_valid);
+
+  a_prio_on_completion :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    prio_write_r |-> (write_field == core_field_t'(FIELD_CFG)) && (core_index == prio_core_r));
+
+  a_prio_write_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (write_field == core_field_t'(FIELD_CFG)) |-> prio_write_r);
 
   a_counter_answers :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

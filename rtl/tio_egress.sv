@@ -1,16 +1,18 @@
 // Arbiter, credits and delivery stream.
 // Each cycle at most one core with a staged record and credit is granted, by
-// aged strict priority with a round-robin pointer per priority level. The queue
-// manager answers a grant with the record one cycle later, and the record waits
-// in a four-beat output buffer whose head drives the stream port directly.
+// aged strict priority with a round-robin pointer per priority level. The order
+// of the cores is decoded from flops ahead of the staged vector, so the grant is
+// a few gates behind it. The queue manager answers a grant with the record one
+// cycle later, and the record waits in a four-beat output buffer whose head
+// drives the stream port directly.
 module tio_egress
   import tio_pkg::*;
 (
   input logic i_clk,
   input logic i_rst_n,
 
-  // Configuration and credit returns
-  input  prio_t   [NUM_CORES-1:0] i_prio,
+  // Priorities of the next cycle and credit returns
+  input  prio_t   [NUM_CORES-1:0] i_prio_nxt,
   input  logic                    i_credit_valid,
   input  core_t                   i_credit_core,
   input  credit_t                 i_credit_n,
@@ -54,6 +56,7 @@ module tio_egress
 
   // Arbiter state
   wait_t    [NUM_CORES-1:0] wait_r;
+  prio_t    [NUM_CORES-1:0] eff_prio_r;
   core_t    [NUM_PRIOS-1:0] pointer_r;
   credit_t  [NUM_CORES-1:0] credit_r;
   cores_t                   credit_nz_r;
@@ -76,60 +79,53 @@ module tio_egress
   assign room = i_rst_n && ((fill_r + fill_t'(granted_r)) < fill_t'(OUT_FIFO_DEPTH));
 
   // Effective priority levels
-  // These depend on flops and configuration only, so the level masks settle
-  // while the staged vector is still on its way from the queue manager.
-  prio_t  [NUM_CORES-1:0] eff_prio;
   cores_t [NUM_PRIOS-1:0] level_mask;
 
   always_comb begin
-    for (int c = 0; c < NUM_CORES; c++) begin
-      logic [PRIO_W:0] raised;
-      raised = {1'b0, i_prio[c]} + {1'b0, age_t'(wait_r[c] >> AGE_LSB)};
-      eff_prio[c] = (raised > {1'b0, PRIO_TOP}) ? PRIO_TOP : raised[PRIO_W-1:0];
-    end
     for (int p = 0; p < NUM_PRIOS; p++) begin
       for (int c = 0; c < NUM_CORES; c++) begin
-        level_mask[p][c] = (eff_prio[c] == prio_t'(p));
+        level_mask[p][c] = (eff_prio_r[c] == prio_t'(p));
       end
     end
   end
 
-  // Round robin per level
-  cores_t [NUM_PRIOS-1:0] level_request;
-  cores_t [NUM_PRIOS-1:0] level_pick;
+  // Order of the cores
+  //
+  // ahead[c][d] is set when core d goes before core c: at a higher level, or
+  // at the same level when d comes first in the round from that level's
+  // pointer. The round takes the cores at or above the pointer first, in
+  // ascending order, and then the others.
+  cores_t                 from_pointer;
+  cores_t [NUM_CORES-1:0] ahead;
 
   always_comb begin
-    for (int p = 0; p < NUM_PRIOS; p++) begin
-      cores_t from_pointer;
-      cores_t upper;
-      level_request[p] = request & level_mask[p];
-      for (int c = 0; c < NUM_CORES; c++) begin
-        from_pointer[c] = (core_t'(c) >= pointer_r[p]);
-      end
-      upper = level_request[p] & from_pointer;
-      if (|upper) begin
-        level_pick[p] = upper & (~upper + cores_t'(1));
-      end else begin
-        level_pick[p] = level_request[p] & (~level_request[p] + cores_t'(1));
+    for (int c = 0; c < NUM_CORES; c++) begin
+      from_pointer[c] = (core_t'(c) >= pointer_r[eff_prio_r[c]]);
+    end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      for (int d = 0; d < NUM_CORES; d++) begin
+        if (d == c) begin
+          ahead[c][d] = 1'b0;
+        end else if (eff_prio_r[d] != eff_prio_r[c]) begin
+          ahead[c][d] = (eff_prio_r[d] > eff_prio_r[c]);
+        end else if (from_pointer[d] != from_pointer[c]) begin
+          ahead[c][d] = from_pointer[d];
+        end else begin
+          ahead[c][d] = (d < c);
+        end
       end
     end
   end
 
-  // Highest level with a request
-  prio_t  top_level;
+  // Grant, the requesting core with no requesting core ahead of it
   cores_t grant;
   core_t  grant_core;
 
   always_comb begin
-    top_level = '0;
-    for (int p = 0; p < NUM_PRIOS; p++) begin
-      if (|level_request[p]) begin
-        top_level = prio_t'(p);
-      end
+    for (int c = 0; c < NUM_CORES; c++) begin
+      grant[c] = room && request[c] && ((request & ahead[c]) == '0);
     end
   end
-
-  assign grant = room ? level_pick[top_level] : '0;
 
   always_comb begin
     grant_core = '0;
@@ -144,20 +140,39 @@ module tio_egress
   assign o_grant_core  = grant_core;
 
   // Aging and pointers
+  //
+  // The next effective level of a waiting core is formed from the next
+  // priority and the raised wait count ahead of the grant, which only
+  // selects it.
+  function automatic prio_t raise(input prio_t prio, input wait_t count);
+    logic [PRIO_W:0] raised;
+    raised = {1'b0, prio} + {1'b0, age_t'(count >> AGE_LSB)};
+    return (raised > {1'b0, PRIO_TOP}) ? PRIO_TOP : raised[PRIO_W-1:0];
+  endfunction
+
+  wait_t [NUM_CORES-1:0] wait_inc;
+  prio_t [NUM_CORES-1:0] eff_prio_waiting;
   wait_t [NUM_CORES-1:0] wait_nxt;
+  prio_t [NUM_CORES-1:0] eff_prio_nxt;
   core_t [NUM_PRIOS-1:0] pointer_nxt;
 
   always_comb begin
     for (int c = 0; c < NUM_CORES; c++) begin
+      wait_inc[c] = (wait_r[c] == WAIT_MAX) ? WAIT_MAX : wait_r[c] + wait_t'(1);
+      eff_prio_waiting[c] = raise(i_prio_nxt[c], wait_inc[c]);
       if (request[c] && !grant[c]) begin
-        wait_nxt[c] = (wait_r[c] == WAIT_MAX) ? WAIT_MAX : wait_r[c] + wait_t'(1);
+        wait_nxt[c] = wait_inc[c];
+        eff_prio_nxt[c] = eff_prio_waiting[c];
       end else begin
         wait_nxt[c] = '0;
+        eff_prio_nxt[c] = i_prio_nxt[c];
       end
     end
-    pointer_nxt = pointer_r;
-    if (o_grant_valid) begin
-      pointer_nxt[top_level] = grant_core + core_t'(1);
+    for (int p = 0; p < NUM_PRIOS; p++) begin
+      pointer_nxt[p] = pointer_r[p];
+      if ((grant & level_mask[p]) != '0) begin
+        pointer_nxt[p] = grant_core + core_t'(1);
+      end
     end
   end
 
@@ -195,12 +210,14 @@ module tio_egress
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       wait_r <= '0;
+      eff_prio_r <= '0;
       pointer_r <= '0;
       credit_r <= '0;
       credit_nz_r <= '0;
       granted_r <= 1'b0;
     end else begin
       wait_r <= wait_nxt;
+      eff_prio_r <= eff_prio_nxt;
       pointer_r <= pointer_nxt;
       credit_r <= credit_nxt;
       credit_nz_r <= credit_nz_nxt;
@@ -353,19 +370,22 @@ module tio_egress
   // Aging. A core that waited last cycle and now sits one level higher
   // under the same PRIO was promoted by its wait count.
   prio_t  [NUM_CORES-1:0] prio_r;
-  prio_t  [NUM_CORES-1:0] eff_prio_r;
+  prio_t  [NUM_CORES-1:0] prio_prev_r;
+  prio_t  [NUM_CORES-1:0] eff_prio_prev_r;
   cores_t                 waited_r;
   logic   [NUM_PRIOS-2:0] promoted;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      prio_r     <= '0;
-      eff_prio_r <= '0;
-      waited_r   <= '0;
+      prio_r          <= '0;
+      prio_prev_r     <= '0;
+      eff_prio_prev_r <= '0;
+      waited_r        <= '0;
     end else begin
-      prio_r     <= i_prio;
-      eff_prio_r <= eff_prio;
-      waited_r   <= request & ~grant;
+      prio_r          <= i_prio_nxt;
+      prio_prev_r     <= prio_r;
+      eff_prio_prev_r <= eff_prio_r;
+      waited_r        <= request & ~grant;
     end
   end
 
@@ -373,12 +393,19 @@ module tio_egress
     promoted = '0;
     for (int c = 0; c < NUM_CORES; c++) begin
       for (int p = 0; p < NUM_PRIOS - 1; p++) begin
-        if (waited_r[c] && (i_prio[c] == prio_r[c]) && (eff_prio_r[c] == prio_t'(p))
-            && (eff_prio[c] == prio_t'(p + 1))) begin
+        if (waited_r[c] && (prio_r[c] == prio_prev_r[c]) && (eff_prio_prev_r[c] == prio_t'(p))
+            && (eff_prio_r[c] == prio_t'(p + 1))) begin
           promoted[p] = 1'b1;
         end
       end
     end
+  end
+
+  // The registered level is the one the wait count and PRIO give
+  for (genvar c = 0; c < NUM_CORES; c++) begin : g_level_check
+    a_level_from_wait :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      eff_prio_r[c] == raise(prio_r[c], wait_r[c]));
   end
 
   c_age_promote_0to1 :

@@ -97,7 +97,7 @@ module tio_obt
   mask_t      [NUM_CORES-1:0]   interest;
   jsel_t      [NUM_CORES-1:0]   jsel;
   threshold_t [NUM_CORES-1:0]   threshold;
-  prio_t      [NUM_CORES-1:0]   prio;
+  prio_t      [NUM_CORES-1:0]   prio_nxt;
   logic                         credit_valid;
   core_t                        credit_core;
   credit_t                      credit_n;
@@ -233,7 +233,7 @@ module tio_obt
   tio_egress u_egress (
     .i_clk             (i_clk),
     .i_rst_n           (i_rst_n),
-    .i_prio            (prio),
+    .i_prio_nxt        (prio_nxt),
     .i_credit_valid    (credit_valid),
     .i_credit_core     (credit_core),
     .i_credit_n        (credit_n),
@@ -285,7 +285,7 @@ module tio_obt
     .o_interest         (interest),
     .o_jsel             (jsel),
     .o_threshold        (threshold),
-    .o_prio             (prio),
+    .o_prio_nxt         (prio_nxt),
     .o_credit_valid     (credit_valid),
     .o_credit_core      (credit_core),
     .o_credit_n         (credit_n),
