@@ -3,7 +3,9 @@
 // sides already touched for the shadow and the slot's operand ring entry.
 // Every mapped event rewrites its slot's entry in full when its shadow result
 // arrives, and every beat rewrites the batch's seq and markers, so a closed
-// batch leaves its final state in first-touch order for the drain.
+// batch leaves its final state in first-touch order for the drain. The drain
+// sees each closed batch a cycle after the ring write, and takes a one-slot
+// batch from a register of the shadow result when it is idle.
 module tio_coalescer
   import tio_pkg::*;
 (
@@ -126,6 +128,17 @@ module tio_coalescer
   logic                                     p2_ready_valid_r;
   logic    [ RING_IDX_W-1:0]                p2_ready_ptr_r;
   logic                                     p2_bypass_ok_r;
+
+  // Drain inputs, a cycle after the ring write
+  logic                                     p3_ready_valid_r;
+  logic    [ RING_IDX_W-1:0]                p3_ready_ptr_r;
+  logic                                     p3_hint_valid_r;
+  logic    [ RING_IDX_W-1:0]                p3_hint_idx_r;
+  logic                                     p3_bypass_ok_r;
+  logic                                     p3_bypass_mark_r;
+  kset_t                                    bypass_kset_r;
+  side_levels_t                             bypass_bid_r;
+  side_levels_t                             bypass_ask_r;
 
   // Marker flags
   logic                                     opens_batch;
@@ -431,6 +444,34 @@ module tio_coalescer
       .i_wdata(batch_wdata)
   );
 
+  // Drain inputs
+  //
+  // The bypass takes its operands from registers, because straight from
+  // i_upd they formed a path from port to port too short for the minimum
+  // delays between units and too long to pad. Everything else the drain
+  // sees moves by the same cycle, so its timing stays as it was.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      p3_ready_valid_r <= 1'b0;
+      p3_hint_valid_r  <= 1'b0;
+      p3_bypass_ok_r   <= 1'b0;
+      p3_bypass_mark_r <= 1'b0;
+    end else begin
+      p3_ready_valid_r <= p2_ready_valid_r;
+      p3_hint_valid_r  <= p2_write_r && !p2_job_r;
+      p3_bypass_ok_r   <= p2_bypass_ok_r;
+      p3_bypass_mark_r <= p2_bypass_mark_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    p3_ready_ptr_r <= p2_ready_ptr_r;
+    p3_hint_idx_r  <= p2_idx_r;
+    bypass_kset_r  <= i_upd.ev.kset;
+    bypass_bid_r   <= i_upd.bid;
+    bypass_ask_r   <= i_upd.ask;
+  end
+
   // Drain
   tio_coalescer_drain #(
       .RING_IDX_W(RING_IDX_W),
@@ -441,17 +482,17 @@ module tio_coalescer
   ) u_drain (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
-      .i_ready_valid  (p2_ready_valid_r),
-      .i_ready_ptr    (p2_ready_ptr_r),
-      .i_hint_valid   (p2_write_r && !p2_job_r),
-      .i_hint_idx     (p2_idx_r),
-      .i_bypass_valid (p2_bypass_ok_r),
-      .i_bypass_mark  (p2_bypass_mark_r),
+      .i_ready_valid  (p3_ready_valid_r),
+      .i_ready_ptr    (p3_ready_ptr_r),
+      .i_hint_valid   (p3_hint_valid_r),
+      .i_hint_idx     (p3_hint_idx_r),
+      .i_bypass_valid (p3_bypass_ok_r),
+      .i_bypass_mark  (p3_bypass_mark_r),
       .i_mark_rdata   (flag_rdata),
       .i_mark_free    (i_mark_free),
-      .i_bypass_kset  (i_upd.ev.kset),
-      .i_bypass_bid   (i_upd.bid),
-      .i_bypass_ask   (i_upd.ask),
+      .i_bypass_kset  (bypass_kset_r),
+      .i_bypass_bid   (bypass_bid_r),
+      .i_bypass_ask   (bypass_ask_r),
       .o_operand_ren  (operand_ren),
       .o_operand_raddr(operand_raddr),
       .i_operand_rdata(operand_rdata),
