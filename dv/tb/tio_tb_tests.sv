@@ -1258,6 +1258,7 @@ package tio_tb_test_pkg;
   `include "tio_tb_tests_system.svh"
   `include "tio_tb_tests_regs.svh"
   `include "tio_tb_tests_traffic.svh"
+  `include "tio_tb_tests_timing.svh"
 
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
@@ -1428,6 +1429,14 @@ package tio_tb_test_pkg;
       "kset_traffic": begin
         test_kset_traffic kset_traffic = new();
         return kset_traffic;
+      end
+      "map_ring_full": begin
+        test_map_ring_full map_ring_full = new();
+        return map_ring_full;
+      end
+      "reset_after_marker": begin
+        test_reset_after_marker reset_after_marker = new();
+        return reset_after_marker;
       end
       default: return null;
     endcase
