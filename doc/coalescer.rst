@@ -88,7 +88,7 @@ Closing and splitting
 ~~~~~~~~~~~~~~~~~~~~~
 
 At a closing beat the batch's entries up to ``alloc_ptr_r`` are handed to the
-drain through a ready pointer, at the cycle of the closing beat's ring write.
+drain through a ready pointer, one cycle after the closing beat's ring write.
 
 A mapped beat on a new slot when the list already holds 64 slots splits the
 batch. The 64 listed slots are handed over as a batch of their own, the
@@ -107,7 +107,10 @@ Markers on a beat without an event (``mapped`` clear) while the list is still
 empty take a ring entry with the job flag clear and a batch queue entry of
 their own, at once. They are handed to the drain immediately, ahead of any
 entry of the batch that follows. Map calls loaded between batches send one
-such beat each, so several of them can arrive before the next event.
+such beat each, so several of them can arrive before the next event. The
+ingress sends such a beat only when an event accepted in its place would have
+passed the space check (see Flow control), so it counts against the same
+headroom as an event.
 
 Markers that arrive once the batch has an entry, or on its first mapped
 beat, are held in ``mark_open_r`` and go into the batch queue with every
@@ -127,7 +130,7 @@ flag when it is allocated, set if its beat carries markers. Markers held in
 such markers, never both, so the memory needs one write port. Flags of the
 other entries are never written, and the drain ignores them. The writes are
 made one cycle after the lookup to keep the compare off them, and they still
-land a cycle before the batch can be read.
+land two cycles before the batch can be read.
 
 For example, a batch touches slot 41 (entry 17, flag cleared) and slot 7
 (entry 18, flag cleared), and then a beat on slot 7 brings an enter marker.
@@ -150,9 +153,11 @@ A beat enters in cycle t, which is cycle 2 of the latency budget.
    * - t+1
      - ``o_touched`` to the shadow
    * - t+2
-     - Shadow result on ``i_upd``, operand and header ring write, ready
-       pointer moved, bypass job
-   * - t+8
+     - Shadow result on ``i_upd``, operand and header ring write, bypass
+       operands registered
+   * - t+3
+     - Ready pointer moved, bypass job
+   * - t+9
      - Header of a bypassed job
 
 Drain
@@ -217,14 +222,23 @@ is it certain that the batch's last header has been read.
 Bypass
 ~~~~~~
 
-An idle drain takes the job of a one-slot batch straight from the shadow
-result, in the cycle of the ring write (cycle 4 of the latency budget). The
-batch must close on a mapped beat on its only slot without splitting, so the
-shadow result is the slot's final state. The drain is idle when it has no
-ready entry, has no read data in this cycle and started no job in the
-previous cycle. A batch with markers (``p2_bypass_mark_r``) is not bypassed
-without a credit, and its entry is read from the ring once a credit returns. The bypass moves both pointers past the entry and sends a
-token like any other job, so the header side does not see the difference.
+An idle drain takes the job of a one-slot batch from a register of the
+shadow result, in the cycle after the ring write (cycle 5 of the latency
+budget). The batch must close on a mapped beat on its only slot without
+splitting, so the shadow result is the slot's final state. The drain is idle
+when it has no ready entry, has no read data in this cycle and started no job
+in the previous cycle. A batch with markers (``p3_bypass_mark_r``) is not
+bypassed without a credit, and its entry is read from the ring once a credit
+returns. The bypass moves both pointers past the entry and sends a token like
+any other job, so the header side does not see the difference.
+
+The register costs a cycle of latency and about 740 cells, and it keeps every
+path to the kernel ports starting at a flop. Taken straight from ``i_upd``,
+the bypass was a path from port to port of about 90 ps at WC, which the
+minimum delays between units require to be at least 40 ps at BC. The layout
+could not pad it within the time that the port budgets left it, and missed
+hold at BC by -7.8 ps. The ready pointer, the hint and the bypass flags move
+by the same cycle, so the drain works as before, one cycle later.
 
 Flow control
 ------------
@@ -238,6 +252,14 @@ cycle reach the counts one cycle late, so the register is set from the
 counts, the late allocations and one more ring entry and two more queue
 entries for the beat of the current cycle. The flag is therefore up to two
 entries more careful than the bare rule.
+
+A beat of markers alone takes ring and batch queue entries too. The ingress
+sends it only in a cycle whose space check, one cycle earlier, would have let
+an event in, so it takes the place of such an event in the headroom, and an
+assertion (``a_alloc_checked``) checks that every beat that takes entries had
+that check behind it. Before, markers of calls at an idle stream took their
+entries without the check, so calls made while ``o_s_tready`` was low could
+push the ring past the headroom of the events in flight.
 
 As an example of a legal stream at full rate, take a batch that lists 64
 slots in its first 64 events and closes after 192, then a batch of 64 events
@@ -318,6 +340,15 @@ Registers
      - valid bits 0
      - Ring write, ready pointer and bypass of the beat, aligned with
        ``i_upd``, the flag write and whether a bypassed batch has markers
+   * - ``p3_*``
+     - 20
+     - valid bits 0
+     - Ready pointer, hint and bypass flags for the drain, a cycle after
+       the ring write
+   * - ``bypass_kset_r``, ``bypass_bid_r``, ``bypass_ask_r``
+     - 3, 180, 180
+     - none
+     - Shadow result of the previous cycle, the operands of a bypass job
    * - ``ring_used_r``, ``desc_used_r``
      - 8 each
      - 0
