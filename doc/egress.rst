@@ -28,14 +28,28 @@ the saturation, and the effective priority is ``PRIO`` plus that number,
 capped at 3. For example, a core of ``PRIO`` 1 that has waited 130 cycles
 has effective priority 3, and the same core at 127 cycles has 2.
 
-The effective priorities come from flops and from the configuration registers
-only. They are decoded into four level masks (one bit per core and level)
-while the staged vector is still on its way from the queue manager. When
-``i_staged`` arrives, the arbiter forms the request vector of each level,
-runs a round-robin pick for all four levels in parallel, and selects the pick
-of the highest level that has a request. The round-robin pick for a level
-takes the lowest requesting core at or above the level's pointer, and wraps to
-the lowest requesting core if there is none.
+The effective priorities are kept in flops (``eff_prio_r``, two bits a core).
+Every cycle we form the next level of each core both ways ahead of the grant,
+from the priority that holds in the next cycle (``i_prio_nxt``, from the
+register unit) and either a cleared or a raised wait count, and the grant
+picks one of the two. A ``PRIO`` write that completes in cycle t therefore
+takes part in the picks from cycle t+1, and no add or compare of the
+priority lies between the register unit's flops and the grant.
+
+The arbiter serves the highest effective level that has a request, and
+within a level it takes the lowest requesting core at or above the level's
+pointer, wrapping to the lowest requesting core if there is none. Both rules
+together put the eight cores in one order, which depends on flops only: the
+levels and the four pointers. We decode that order while the staged vector is
+still on its way from the queue manager. ``ahead[c][d]`` is set when core d
+goes before core c, either at a higher level, or at the same level with d at
+or above the pointer and c below it, or with both on the same side of the
+pointer and d the lower number. When ``i_staged`` arrives, core c is granted
+if it requests, there is room, and no requesting core is ahead of it.
+
+For example, let cores 2, 5 and 6 have level 3 and the level 3 pointer be 5.
+The order at level 3 is 5, 6, 2. If cores 2 and 6 request, core 6 is
+granted, because only core 5 is ahead of it.
 
 .. list-table::
    :header-rows: 1
@@ -44,18 +58,14 @@ the lowest requesting core if there is none.
      - Logic
    * - Request
      - ``i_staged AND credit_nz_r``
-   * - Level requests
-     - AND with the four level masks, OR-reduce each level
-   * - Round robin
-     - four 8-bit picks from the pointers, in parallel
-   * - Level select
-     - 4:1 select by the highest level with a request
+   * - Cores ahead
+     - per core, the requests ANDed with its row of ``ahead``, OR-reduced
    * - Grant
-     - AND with room, encode to ``o_grant_core``
+     - AND with the core's request and room, encode to ``o_grant_core``
 
 ``o_grant_valid`` and ``o_grant_core`` are combinational in the grant cycle,
 as the queue manager needs them in the same cycle. The path from the queue
-manager's flops to the grant is about ten gate levels.
+manager's flops to the grant is four to five gate levels, with the encode.
 
 The pointer of the granted level moves to the granted core plus one, and the
 other pointers stay. All four pointers start at core 0.
@@ -99,12 +109,12 @@ order.
 Reset
 -----
 
-Every control flop is reset: the wait counters, pointers, credit counts, the
-buffer pointers and fill counts, and the head valid flag. The beat payload in
-the buffer is not reset, because it is only read behind a valid flag. While
-``i_rst_n`` is low the room signal is forced low, so no grant is made, and
-``o_m_tvalid`` is forced low even in the first reset cycle, when the flops
-still hold their old values.
+Every control flop is reset: the wait counters, effective priorities,
+pointers, credit counts, the buffer pointers and fill counts, and the head
+valid flag. The beat payload in the buffer is not reset, because it is only
+read behind a valid flag. While ``i_rst_n`` is low the room signal is forced
+low, so no grant is made, and ``o_m_tvalid`` is forced low even in the first
+reset cycle, when the flops still hold their old values.
 
 Ports
 -----
@@ -115,9 +125,10 @@ Ports
    * - Port
      - Dir
      - Meaning
-   * - ``i_prio``
+   * - ``i_prio_nxt``
      - in
-     - ``PRIO`` of every core, from the register unit
+     - ``PRIO`` of every core as it holds in the next cycle, from the
+       register unit
    * - ``i_credit_valid``, ``i_credit_core``, ``i_credit_n``
      - in
      - Credit write pulse
@@ -157,6 +168,10 @@ Registers
      - 8 per core
      - 0
      - Cycles of request without grant, saturating
+   * - ``eff_prio_r``
+     - 2 per core
+     - 0
+     - Effective priority of the core
    * - ``pointer_r``
      - 3 per level
      - 0
@@ -189,4 +204,6 @@ The module ends with concurrent assertions for the stream handshake (a valid
 beat and its payload hold until accepted), a one-hot grant, a grant only to a
 requesting core and only with room, a grant in every cycle with room and a
 request, a record exactly one cycle after each grant and for the granted
-core, no record into a full buffer, and a fill count that matches the buffer.
+core, no record into a full buffer, a fill count that matches the buffer,
+and an effective priority of every core that equals ``PRIO`` raised by its
+wait count.
