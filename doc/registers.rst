@@ -32,7 +32,19 @@ the completing cycle (``o_map_valid``, ``o_kset_wr_valid``,
 ``o_credit_valid``). We send them in that cycle rather than one later, so that
 the next access already sees their effect. For example, a ``CREDIT`` write
 completing in cycle 20 changes the count at the end of cycle 20, and a read
-of ``CREDIT`` whose setup is in cycle 21 returns the new count.
+of ``CREDIT`` whose setup is in cycle 21 returns the new count. The credit
+pulse comes from flops loaded in the setup cycle, which is one cycle before
+completion, because a write to a register in flops has no wait state.
+
+The priorities go to the egress in the same way. A ``CFG`` write loads the
+core, the new ``PRIO`` and a write flag into flops in its setup cycle, and in
+the completing cycle ``o_prio_nxt`` shows the priorities as they will hold
+in the next cycle, that is ``prio_r`` with the written core replaced. The
+egress registers its effective levels from them, so its grant starts from
+flops and a ``PRIO`` write still takes part in the picks from the cycle after
+it completes. For example, a ``CFG`` write to core 2 with setup in cycle 19
+and completion in cycle 20 shows the new priority of core 2 on
+``o_prio_nxt`` in cycle 20 and in ``prio_r`` from cycle 21.
 
 ``STATUS.MAP_BUSY`` is the OR of the ingress's busy flag, the sweep, and a
 flop that is set for one cycle after an accepted map call. That flop covers
@@ -172,9 +184,12 @@ Ports
    * - ``o_kset_wr_valid``, ``o_kset_wr_sel``, ``o_kset_wr_weights``
      - out
      - Kernel set load pulse with the staged weights
-   * - ``o_interest``, ``o_jsel``, ``o_threshold``, ``o_prio``
+   * - ``o_interest``, ``o_jsel``, ``o_threshold``
      - out
      - Per-core configuration, from flops
+   * - ``o_prio_nxt``
+     - out
+     - ``PRIO`` of every core as it holds in the next cycle
    * - ``o_credit_valid``, ``o_credit_core``, ``o_credit_n``
      - out
      - Credit write pulse
@@ -235,6 +250,12 @@ Registers
    * - ``write_ok_r``
      - 1
      - The access is a legal write with no memory behind it
+   * - ``credit_valid_r``, ``credit_core_r``, ``credit_n_r``
+     - 1, 3, 16
+     - ``CREDIT`` write decoded in the setup cycle
+   * - ``prio_write_r``, ``prio_core_r``, ``prio_value_r``
+     - 1, 3, 2
+     - ``CFG`` write decoded in the setup cycle, for ``o_prio_nxt``
    * - ``tio_counters``: pre-counts, ``next_r``, flush stage
      - 74, 5, 12
      - Pre-counts (2 x 5 and 16 x 4 bits), round robin pointer, counter,
