@@ -90,7 +90,8 @@ Shadow to coalescer (``upd_t``)
 
 Coalescer to kernel and matcher
    A job is a one-cycle pulse with the kernel set and levels 0 to 8 of both
-   sides, at least two cycles after the previous one. Its header (slot,
+   sides, at least two cycles after the previous one, from flops in the
+   coalescer or from its operand ring. Its header (slot,
    instrument, seq, mask) follows exactly ``KERNEL_LATENCY`` cycles later, in
    the cycle in which the kernel presents the job's five differences. A
    marker travels on the header's timeline. When a marker and a header share a
@@ -109,14 +110,16 @@ Matcher to queue manager (``job_t``)
 
 Queue manager and egress
    ``o_staged`` tells which cores have a staged record. The egress grants at
-   most one core per cycle, combinationally from ``o_staged``, credits and
-   room, and the queue manager answers with the record in the next cycle
-   (``record_t``). It never refuses a grant.
+   most one core per cycle, combinationally from ``o_staged``, credits, room
+   and an order of the cores that it keeps in flops, and the queue manager
+   answers with the record in the next cycle (``record_t``). It never refuses
+   a grant.
 
 Registers to units
    Map calls, kernel set writes and credit returns are one-cycle pulses.
    Subscription and reverse-map accesses are requests held until a one-cycle
-   acknowledge. Configuration registers are plain outputs. After reset the
+   acknowledge. Configuration registers are plain outputs, except the
+   priorities, which the egress gets as they will hold in the next cycle. After reset the
    register unit runs a 512-cycle sweep (``o_init``, ``o_init_addr``) in which
    every unit writes zero into row ``o_init_addr`` of each of its 512-row
    memories.
@@ -145,26 +148,34 @@ The target is 16 cycles from the closing handshake of a one-event batch
    * - Shadow read and modify
      - 2
      - 4 (``o_upd_valid``)
-   * - Drain bypass of an idle coalescer
-     - 0
-     - 4 (``o_job_valid``)
+   * - Drain bypass of an idle coalescer, from a register of the shadow
+       result
+     - 1
+     - 5 (``o_job_valid``)
    * - Kernel (pre-add, two multiply stages, output add, ask one cycle after
        bid, difference and saturation)
      - 6
-     - 10 (``o_d_valid``)
+     - 11 (``o_d_valid``)
    * - Threshold compare
      - 1
-     - 11 (matcher ``o_job_valid``)
+     - 12 (matcher ``o_job_valid``)
    * - State update, with the staged record loaded directly by the job
      - 2
-     - 13 (``o_staged``)
+     - 14 (``o_staged``)
    * - Alignment to the two-cycle state schedule (the schedule is anchored
        to each job, so this cycle is not spent)
      - 0
-     - 13
+     - 14
    * - Grant, record store read and output buffer
      - 2
-     - 15 (``o_m_tvalid``)
+     - 16 (``o_m_tvalid``)
+
+In release 1.0 the bypass took the shadow result in its own cycle. That
+path ran from the shadow's flops through the coalescer's ports to the kernel,
+and its part in the coalescer was too short for the minimum delays between
+units and too long to pad (coalescer page, section Bypass). The register
+spends the one cycle that the target left, so no other step of this path can
+take a cycle more.
 
 Flow control
 ------------
@@ -174,7 +185,12 @@ egress back-pressure only fills the queues. The only stall in the chain is
 ``o_s_tready``, which falls while the operand ring or the descriptor queue
 has ``INGRESS_HEADROOM`` free entries or fewer. That headroom covers every
 event accepted and still between the stream port and the coalescer, plus one
-for a split, so an accepted event always finds its entries.
+for a split, so an accepted event always finds its entries. A beat that
+carries markers alone (a map call at an idle stream) takes entries too, so
+the ingress sends it only in a cycle in which an event accepted one cycle
+earlier would have passed the same check. It then takes the place of that
+event, and the headroom covers it as well. While the ring is full the markers
+wait, and ``MAP_BUSY`` stays set, until the drain has freed the entries.
 
 Cell budget
 -----------
@@ -197,49 +213,54 @@ The measured figures come from ``make synth``.
      - Stores kept in memories instead of flops
    * - Ingress and map
      - 2,200
-     - 1,954
+     - 1,927
      - forward and reverse maps (the unmapped counter became an event)
    * - Shadow
      - 4,800
-     - 4,477
+     - 4,472
      - bid and ask rows with the batch masks
    * - Coalescer
      - 5,100
-     - 4,801
+     - 5,544
      - operand, header and batch rings, marker flags (the split counter
        became an event)
    * - Depth kernel
      - 17,200
-     - 16,808
+     - 16,863
      - pre-sum table of the eight kernel sets
    * - Matcher
      - 2,600
-     - 2,449
+     - 2,443
      - none
    * - Queue manager
      - 9,000
-     - 8,561
+     - 8,576
      - state rows, subscriptions, record store and the eight queues of
        pending slots (one 32 x 46 register file each, which replaced 2,304
        flops and two read ports a queue), drop and conflation counters moved
        to the register unit
    * - Arbiter and egress
      - 4,000
-     - 3,782
+     - 3,748
      - none
    * - Registers
      - 3,900
-     - 3,682
+     - 3,742
      - the 18 counters (one 32 x 46 register file with a 4- or 5-bit
        pre-count per counter) and the weights of the eight kernel sets (one
        32 x 46 register file, which replaced 480 flops)
    * - Total
      - 48,800
-     - 46,523
+     - 47,324
      -
 
+The coalescer is 444 cells above its budget because of the register of the
+bypass operands (363 flops, coalescer page, section Bypass). The total stays
+within the budget and the target.
+
 The largest flop stores left are the dirty list of the open batch (704
-flops, searched by every event), the per-core configuration that the matcher
+flops, searched by every event), the bypass operands of the coalescer (363
+flops), the per-core configuration that the matcher
 reads for all cores at once (552 flops), the 14 multipliers' pipeline
 registers (1,274 flops) and the egress output buffer (516 flops).
 

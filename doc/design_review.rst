@@ -73,7 +73,10 @@ First review
      - ``o_s_tready`` falls while the free entries do not exceed the events in
        flight plus one for a split.
      - ``overload`` with the ``tio_coalescer`` assertions
-       ``a_ring_overflow`` and ``a_desc_overflow`` (``make test``)
+       ``a_ring_overflow`` and ``a_desc_overflow``, and ``map_ring_full``
+       with ``a_alloc_checked``, which holds beats of markers alone to the
+       same check (``make test``), ``c_marker_space_wait``
+       (``make coverage``)
    * - R6
      - A core with no credit and a full ring drops in every period while a
        subscribe waits for the same state memory port, and a core that
