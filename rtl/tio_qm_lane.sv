@@ -144,7 +144,10 @@ module tio_qm_lane
   // Head read and pops
   logic                   head_read;
   logic                   head_is_job;
+  logic                   pop_ready;
   logic                   stage_pop;
+  logic                   job_pop;
+  logic                   job_stage;
   logic                   drop_pop;
   logic                   pop;
   logic                   pop_r;
@@ -227,11 +230,13 @@ module tio_qm_lane
   always_comb begin
     job_wrow = '0;
     if (job_live) begin
-      job_wrow.mask      = job_new_mask;
-      job_wrow.resync    = job_row.resync;
-      job_wrow.conflated = 1'b1;
-      job_wrow.pending   = 1'b1;
-      job_wrow.pos       = job_row.pos;
+      if (!job_stage) begin
+        job_wrow.mask      = job_new_mask;
+        job_wrow.resync    = job_row.resync;
+        job_wrow.conflated = 1'b1;
+        job_wrow.pending   = 1'b1;
+        job_wrow.pos       = job_row.pos;
+      end
     end else if (!job_direct) begin
       job_wrow.mask    = job_new_mask;
       job_wrow.resync  = job_row.resync;
@@ -243,21 +248,25 @@ module tio_qm_lane
   // Head read and pops
   //
   // A staging pop comes before a job committing in the same cycle, so that
-  // job sees the freed place, and waits a cycle when that job is on the head
-  // slot, so the job folds into the row first. Outside commit cycles a
-  // staging also waits while a marker is unwritten here, because the marker
+  // job sees the freed place. When that job is on the head slot, the job pops
+  // the head itself: it stages the record it folds into, or drops a place
+  // that a marker left behind. It only does so into an empty staged register,
+  // which keeps the grant off the staged record's load. Outside commit cycles
+  // a staging waits while a marker is unwritten here, because the marker
   // takes that cycle's write. Markers may come in consecutive cycles, so a
   // wait in commit cycles as well could hold stagings for as long as markers
-  // keep coming. Stagings never follow a pop directly, because the head is
-  // only prefetched one place ahead. A drop is a pop by a push into a full
-  // queue.
+  // keep coming. Stagings never follow a pop directly, because
+  // the head is only prefetched one place ahead. A drop is a pop by a push
+  // into a full queue.
   assign mark_busy = |i_mark_pend;
   assign head_read = !i_init && !i_job_read && !ring_empty;
   assign head_is_job = i_dec_valid && (dec_slot_r == head_slot_r);
-  assign stage_pop   = head_read && (!s0_valid_r || i_grant) && !pop_r && !head_is_job
-      && !(mark_busy && !i_dec_valid);
-  assign drop_pop = job_push && ring_full && !stage_pop;
-  assign pop = stage_pop || drop_pop;
+  assign pop_ready = head_read && !pop_r && !(mark_busy && !i_dec_valid);
+  assign stage_pop = pop_ready && !head_is_job && (!s0_valid_r || i_grant);
+  assign job_pop = pop_ready && head_is_job && !s0_valid_r;
+  assign job_stage = job_pop && job_live && (job_row.pos == head_r);
+  assign drop_pop = job_push && ring_full && !stage_pop && !job_pop;
+  assign pop = stage_pop || job_pop || drop_pop;
   assign head_nxt = head_r + POS_BITS'(pop);
   assign count_nxt = count_r + (POS_BITS + 1)'(job_push) - (POS_BITS + 1)'(pop);
 
@@ -408,7 +417,7 @@ module tio_qm_lane
       drop_inc_r       <= drop_live;
       conflation_inc_r <= staged_hit || job_conflate;
 
-      if (stage_load || job_direct) begin
+      if (stage_load || job_direct || job_stage) begin
         s0_valid_r <= 1'b1;
       end else if (i_grant || s0_discard) begin
         s0_valid_r <= 1'b0;
@@ -434,6 +443,11 @@ module tio_qm_lane
       s0_slot_r      <= dec_slot_r;
       s0_mask_r      <= job_new_mask;
       s0_conflated_r <= 1'b0;
+      s0_resync_r    <= job_row.resync;
+    end else if (job_stage) begin
+      s0_slot_r      <= dec_slot_r;
+      s0_mask_r      <= job_new_mask;
+      s0_conflated_r <= 1'b1;
       s0_resync_r    <= job_row.resync;
     end else if (staged_hit) begin
       s0_mask_r      <= s0_mask_r | i_dec_mask;
@@ -530,7 +544,13 @@ module tio_qm_lane
     head_pop_r |-> !s0_valid_r && !i_dec_valid);
 
   a_one_load :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(stage_load && job_direct));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {stage_load, job_direct, job_stage}
+  ));
+
+  a_job_stage_head :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    job_stage |-> (ref_ring_r[head_r] == dec_slot_r) && !job_mark_hit && !s0_valid_r);
 
   a_head_read_alone :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -570,6 +590,12 @@ module tio_qm_lane
 
   c_dead_place_at_head :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) head_drop_r && !drop_live);
+
+  c_job_stages_head :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) job_stage);
+
+  c_job_pops_dead_head :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) job_pop && !job_stage);
 `endif
 
 endmodule
