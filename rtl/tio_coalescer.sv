@@ -27,6 +27,7 @@ module tio_coalescer
   output logic                         o_mark_valid,
   output marker_t                      o_mark,
   input  logic                         i_mark_free,
+  input  logic                         i_mark_gap,
   output logic                         o_split_inc
 );
 
@@ -449,6 +450,7 @@ module tio_coalescer
       .i_bypass_mark  (p2_bypass_mark_r),
       .i_mark_rdata   (flag_rdata),
       .i_mark_free    (i_mark_free),
+      .i_mark_gap     (i_mark_gap),
       .i_bypass_kset  (i_upd.ev.kset),
       .i_bypass_bid   (i_upd.bid),
       .i_bypass_ask   (i_upd.ask),

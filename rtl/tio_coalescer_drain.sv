@@ -27,6 +27,7 @@ module tio_coalescer_drain
   input  logic                          i_bypass_mark,
   input  logic                          i_mark_rdata,
   input  logic                          i_mark_free,
+  input  logic                          i_mark_gap,
   output logic                          o_operand_ren,
   output logic         [RING_IDX_W-1:0] o_operand_raddr,
   input  logic         [ OPERAND_W-1:0] i_operand_rdata,
@@ -50,6 +51,7 @@ module tio_coalescer_drain
 
   localparam int unsigned TOKEN_STAGES = KERNEL_LATENCY - 1;
   localparam int unsigned MARK_CREDIT_W = $clog2(MARK_CREDITS + 1);
+  localparam int unsigned GAP_W = $clog2(MARK_GAP_CYCLES + 1);
 
   // Read side
   logic [RING_IDX_W-1:0] ready_r;
@@ -74,6 +76,8 @@ module tio_coalescer_drain
   logic mark_hold;
   logic bypass_hold;
   logic mark_spend;
+  logic [GAP_W-1:0] gap_r;
+  logic gap_hold;
 
   // Operand entry
   logic op_job;
@@ -113,7 +117,7 @@ module tio_coalescer_drain
   assign rd_ptr_inc = (rd_ptr_r == RING_IDX_W'(OPRING_DEPTH - 1)) ? '0 : rd_ptr_r + 1'b1;
   assign pending = rd_ptr_r != ready_r;
   assign idle = !pending && !rd_data_valid_r && !job_prev_r;
-  assign bypass = i_bypass_valid && idle && !bypass_hold;
+  assign bypass = i_bypass_valid && idle && !bypass_hold && !gap_hold;
 
   // Jobs
   assign o_job_valid = (rd_data_valid_r && op_job && !mark_hold) || bypass;
@@ -166,7 +170,7 @@ module tio_coalescer_drain
   // is used from the next cycle on, to keep the queue manager's retire logic
   // off the read enables.
   assign mark_due    = rd_data_valid_r && op_first && i_mark_rdata;
-  assign mark_hold   = mark_due && credit_r == '0;
+  assign mark_hold   = (mark_due && credit_r == '0) || (rd_data_valid_r && gap_hold);
   assign bypass_hold = i_bypass_mark && credit_r == '0;
   assign mark_spend  = (mark_due && !mark_hold) || (bypass && i_bypass_mark);
 
@@ -175,6 +179,24 @@ module tio_coalescer_drain
       credit_r <= MARK_CREDIT_W'(MARK_CREDITS);
     end else begin
       credit_r <= credit_r - MARK_CREDIT_W'(mark_spend) + MARK_CREDIT_W'(i_mark_free);
+    end
+  end
+
+  // Gap for the queue manager's markers
+  //
+  // A request holds the read register for MARK_GAP_CYCLES cycles from the
+  // next one on, so that no job leaves in them. The request comes from a
+  // register in the queue manager and only loads the counter here, which
+  // keeps the path between the units short.
+  assign gap_hold = gap_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      gap_r <= '0;
+    end else if (i_mark_gap) begin
+      gap_r <= GAP_W'(MARK_GAP_CYCLES);
+    end else if (gap_hold) begin
+      gap_r <= gap_r - 1'b1;
     end
   end
 
@@ -345,6 +367,9 @@ module tio_coalescer_drain
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_valid |-> $past(
       mark_spend, KERNEL_LATENCY
   ));
+
+  a_gap_no_job :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) gap_hold |-> !o_job_valid);
 
   a_hold_no_read :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_hold |-> !issue && !bypass);

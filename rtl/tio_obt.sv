@@ -114,6 +114,7 @@ module tio_obt
   cores_t                       drop_inc;
   cores_t                       conflation_inc;
   logic                         mark_free;
+  logic                         mark_gap;
 
   tio_ingress u_ingress (
     .i_clk            (i_clk),
@@ -167,6 +168,7 @@ module tio_obt
     .o_mark_valid  (hdr_mark_valid),
     .o_mark        (hdr_mark),
     .i_mark_free   (mark_free),
+    .i_mark_gap    (mark_gap),
     .o_split_inc   (split_inc)
   );
 
@@ -226,6 +228,7 @@ module tio_obt
     .o_rec_valid        (rec_valid),
     .o_rec              (rec),
     .o_mark_free        (mark_free),
+    .o_mark_gap         (mark_gap),
     .o_drop_inc         (drop_inc),
     .o_conflation_inc   (conflation_inc)
   );

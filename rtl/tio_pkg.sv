@@ -57,6 +57,14 @@ package tio_pkg;
   // credits for them
   localparam int unsigned MARK_BANK_DEPTH = 2;
 
+  // A marker that has waited MARK_GAP_WAIT cycles in the bank asks the drain
+  // for a gap of MARK_GAP_CYCLES cycles in the job stream. The gap reaches the
+  // queue manager MARK_GAP_DELAY cycles after the request: one cycle for the
+  // drain's input register and the job's path through the kernel and matcher.
+  localparam int unsigned MARK_GAP_WAIT = 16;
+  localparam int unsigned MARK_GAP_CYCLES = 3;
+  localparam int unsigned MARK_GAP_DELAY = KERNEL_LATENCY + 2;
+
   // Event counters of the register unit, by index
   localparam int unsigned NUM_COUNTERS = 2 + 2 * NUM_CORES;
   localparam int unsigned COUNTER_UNMAPPED = 0;

@@ -4,16 +4,19 @@
 // entry follows one cycle later, so a grant sees either all or none of a job.
 // Remap markers wait in a bank of two until every core has written them, and
 // until then they override any read of their slot. The sender keeps one credit
-// per bank entry and gets it back with o_mark_free.
+// per bank entry and gets it back with o_mark_free. A marker that a busy lane
+// keeps from its write for MARK_GAP_WAIT cycles asks the sender for a short gap
+// in the job stream with o_mark_gap.
 module tio_queue_mgr
   import tio_pkg::INIT_ADDR_W, tio_pkg::NUM_OUTPUTS, tio_pkg::job_t, tio_pkg::marker_t;
   import tio_pkg::jsel_t, tio_pkg::slot_t, tio_pkg::core_t, tio_pkg::record_t;
   import tio_pkg::mask_t, tio_pkg::instr_t, tio_pkg::seq_t;
   import tio_pkg::diffs_t, tio_pkg::diff_t;
 #(
-  parameter int unsigned NUM_CORES  = tio_pkg::NUM_CORES,
-  parameter int unsigned NUM_SLOTS  = tio_pkg::NUM_SLOTS,
-  parameter int unsigned RING_DEPTH = tio_pkg::RING_DEPTH
+  parameter int unsigned NUM_CORES     = tio_pkg::NUM_CORES,
+  parameter int unsigned NUM_SLOTS     = tio_pkg::NUM_SLOTS,
+  parameter int unsigned RING_DEPTH    = tio_pkg::RING_DEPTH,
+  parameter int unsigned MARK_GAP_WAIT = tio_pkg::MARK_GAP_WAIT
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -48,8 +51,9 @@ module tio_queue_mgr
   output logic                    o_rec_valid,
   output record_t                 o_rec,
 
-  // Marker bank entry freed
+  // Marker bank entry freed, and a request for a gap in the job stream
   output logic o_mark_free,
+  output logic o_mark_gap,
 
   // Counter events, one pulse per drop or conflation
   output logic [NUM_CORES-1:0] o_drop_inc,
@@ -63,6 +67,13 @@ module tio_queue_mgr
   localparam int unsigned ITEM_LEAVE = 0;
   localparam int unsigned ITEM_ENTER = 1;
   localparam int unsigned SUB_MACRO_BITS = 4096;
+  // A gap reaches the lanes MARK_GAP_DELAY cycles after its request, and its
+  // last marker write is done MARK_GAP_CYCLES cycles later
+  localparam int unsigned GAP_DELAY = tio_pkg::MARK_GAP_DELAY;
+  localparam int unsigned GAP_CYCLES = tio_pkg::MARK_GAP_CYCLES;
+  localparam int unsigned GAP_REPEAT = GAP_DELAY + GAP_CYCLES + 1;
+  localparam int unsigned QUIET_W = $clog2(GAP_REPEAT + 1);
+  localparam int unsigned MARK_AGE_W = $clog2(MARK_GAP_WAIT + 1);
 
   typedef logic [SLOT_BITS-1:0] lane_slot_t;
 
@@ -127,6 +138,13 @@ module tio_queue_mgr
   lane_slot_t                                  new_enter_slot_r;
   logic                                        new_leave_valid_r;
   lane_slot_t                                  new_leave_slot_r;
+
+  // Marker waits and gap requests
+  logic       [MARK_DEPTH-1:0][MARK_AGE_W-1:0] mark_age_r;
+  logic       [MARK_DEPTH-1:0][MARK_AGE_W-1:0] mark_age_nxt;
+  logic       [   QUIET_W-1:0]                 gap_quiet_r;
+  logic                                        gap_due;
+  logic                                        mark_gap_r;
 
   // Lanes
   logic       [ NUM_CORES-1:0][MARK_ITEMS-1:0] lane_mark_pend;
@@ -297,6 +315,50 @@ module tio_queue_mgr
       new_leave_valid_r <= i_mark_valid && i_mark.leave_valid;
     end
   end
+
+  // Marker waits
+  //
+  // Each entry counts its cycles in the bank up to MARK_GAP_WAIT. The oldest
+  // entry asks for a gap once it has waited that long, and no request follows
+  // until the gap of the last one has passed, which is when that gap's marker
+  // writes are done.
+  always_comb begin
+    mark_age_nxt = mark_age_r;
+    if (mark_retire) begin
+      for (int e = 0; e < MARK_DEPTH - 1; e++) begin
+        mark_age_nxt[e] = mark_age_r[e+1];
+      end
+      mark_age_nxt[MARK_DEPTH-1] = '0;
+    end
+    for (int e = 0; e < MARK_DEPTH; e++) begin
+      if (!mark_valid_nxt[e] || mark_fresh_nxt[e]) begin
+        mark_age_nxt[e] = '0;
+      end else if (mark_age_nxt[e] != MARK_AGE_W'(MARK_GAP_WAIT)) begin
+        mark_age_nxt[e] = mark_age_nxt[e] + 1'b1;
+      end
+    end
+  end
+
+  assign gap_due = mark_valid_r[0] && !mark_retire && (gap_quiet_r == '0)
+      && (mark_age_r[0] == MARK_AGE_W'(MARK_GAP_WAIT));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      mark_age_r  <= '0;
+      gap_quiet_r <= '0;
+      mark_gap_r  <= 1'b0;
+    end else begin
+      mark_age_r <= mark_age_nxt;
+      mark_gap_r <= gap_due;
+      if (gap_due) begin
+        gap_quiet_r <= QUIET_W'(GAP_REPEAT);
+      end else if (gap_quiet_r != '0) begin
+        gap_quiet_r <= gap_quiet_r - 1'b1;
+      end
+    end
+  end
+
+  assign o_mark_gap = mark_gap_r;
 
   always_ff @(posedge i_clk) begin
     mark_slot_r      <= mark_slot_nxt;
@@ -475,11 +537,18 @@ module tio_queue_mgr
   a_mark_free_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mark_retire |-> mark_valid_r[0]);
 
+  a_gap_kept :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_mark_gap |-> ##GAP_DELAY !i_job_valid [* GAP_CYCLES]);
+
   a_mark_in_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     mark_valid_r[MARK_DEPTH-1] |-> mark_valid_r[0]);
 
   // Cover points
+  c_marker_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_mark_gap);
+
   c_marker_back_to_back :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) mark_in ##1 mark_in);
 
