@@ -4,7 +4,10 @@ module qm_formal
 #(
   parameter int unsigned CORES = 2,
   parameter int unsigned SLOTS = 4,
-  parameter int unsigned RING  = 4
+  parameter int unsigned RING = 4,
+  // Markers ask for a gap after this many cycles, shorter than in the block
+  // so that the whole wait fits the proof depth
+  parameter int unsigned GAP_WAIT = 2
 ) (
   input logic clk,
 
@@ -50,14 +53,25 @@ module qm_formal
     end
   end
 
-  // Jobs two cycles apart, on a slot of the harness. Each job's instrument
-  // is its slot and its seq counts up without wrapping.
+  // Jobs two cycles apart, on a slot of the harness, and none in the cycles
+  // of a gap that the design asked for. Each job's instrument is its slot and
+  // its seq counts up without wrapping.
+  localparam int unsigned GAP_END = MARK_GAP_DELAY + MARK_GAP_CYCLES;
+
   logic                job_valid;
   logic                job_prev_r = 1'b0;
   logic [SEQ_BITS-1:0] seq_r = 8'd1;
+  logic                mark_gap;
+  logic [ GAP_END-2:0] gap_hist_r = '0;
+  logic                in_gap;
 
+  assign in_gap = |gap_hist_r[GAP_END-2:MARK_GAP_DELAY-1];
   assign job_valid = run && f_job_valid && !job_prev_r && (int'(f_job_slot) < SLOTS)
-      && (seq_r != '1);
+      && (seq_r != '1) && !in_gap;
+
+  always_ff @(posedge clk) begin
+    gap_hist_r <= {gap_hist_r[GAP_END-3:0], mark_gap && rst_n};
+  end
 
   always_ff @(posedge clk) begin
     job_prev_r <= job_valid;
@@ -150,9 +164,10 @@ module qm_formal
   end
 
   tio_queue_mgr #(
-    .NUM_CORES (CORES),
-    .NUM_SLOTS (SLOTS),
-    .RING_DEPTH(RING)
+    .NUM_CORES    (CORES),
+    .NUM_SLOTS    (SLOTS),
+    .RING_DEPTH   (RING),
+    .MARK_GAP_WAIT(GAP_WAIT)
   ) dut (
     .i_clk           (clk),
     .i_rst_n         (rst_n),
@@ -176,6 +191,7 @@ module qm_formal
     .o_rec_valid     (rec_valid),
     .o_rec           (rec),
     .o_mark_free     (mark_free),
+    .o_mark_gap      (mark_gap),
     .o_drop_inc      (drop_inc),
     .o_conflation_inc(conflation_inc)
   );
@@ -263,6 +279,8 @@ module qm_formal
       c_resync_record : cover (rec_valid && rec.resync);
       c_victim_job : cover (victim_job);
       c_marker_pair : cover (mark_valid && mark_prev_r);
+      c_job_stage : cover (dut.g_lane[0].u_lane.job_stage);
+      c_marker_gap : cover (mark_gap);
     end
   end
 
@@ -272,11 +290,18 @@ bind tio_queue_mgr qm_props #(
   .NUM_CORES(NUM_CORES),
   .NUM_SLOTS(NUM_SLOTS),
   .SEQ_BITS(8),
+  .MARK_GAP_WAIT(MARK_GAP_WAIT),
 `ifdef QM_GRANT_ALL
   .COUNT_HELD(1'b1),
 `endif
 `ifdef QM_RECORD_BOUND
   .RECORD_BOUND(`QM_RECORD_BOUND),
+`endif
+`ifdef QM_HEAD_BOUND
+  .HEAD_BOUND(`QM_HEAD_BOUND),
+`endif
+`ifdef QM_MARK_BOUND
+  .MARK_BOUND(`QM_MARK_BOUND),
 `endif
   .RING_DEPTH(RING_DEPTH)
 ) u_props (
@@ -290,5 +315,6 @@ bind tio_queue_mgr qm_props #(
   .i_grant_valid(i_grant_valid),
   .i_grant_core (i_grant_core),
   .o_rec_valid  (o_rec_valid),
-  .o_rec        (o_rec)
+  .o_rec        (o_rec),
+  .o_mark_free  (o_mark_free)
 );

@@ -2,13 +2,19 @@
 module qm_props
   import tio_pkg::*;
 #(
-  parameter int unsigned NUM_CORES    = tio_pkg::NUM_CORES,
-  parameter int unsigned NUM_SLOTS    = tio_pkg::NUM_SLOTS,
-  parameter int unsigned RING_DEPTH   = tio_pkg::RING_DEPTH,
-  parameter int unsigned MARK_ITEMS   = 4,
-  parameter int unsigned SEQ_BITS     = SEQ_W,
-  parameter int unsigned RECORD_BOUND = 2 * RING_DEPTH + 1,
-  parameter bit          COUNT_HELD   = 1'b0
+  parameter int unsigned NUM_CORES     = tio_pkg::NUM_CORES,
+  parameter int unsigned NUM_SLOTS     = tio_pkg::NUM_SLOTS,
+  parameter int unsigned RING_DEPTH    = tio_pkg::RING_DEPTH,
+  parameter int unsigned MARK_ITEMS    = 4,
+  parameter int unsigned SEQ_BITS      = SEQ_W,
+  parameter int unsigned RECORD_BOUND  = 2 * RING_DEPTH + 1,
+  parameter bit          COUNT_HELD    = 1'b0,
+  parameter int unsigned HEAD_BOUND    = 4,
+  // A marker asks for a gap after MARK_GAP_WAIT cycles. The gap's writes
+  // follow MARK_GAP_DELAY + 3 cycles later, and a marker behind another can
+  // wait for that one's gap first.
+  parameter int unsigned MARK_GAP_WAIT = tio_pkg::MARK_GAP_WAIT,
+  parameter int unsigned MARK_BOUND    = MARK_GAP_WAIT + 2 * (MARK_GAP_DELAY + 5)
 ) (
   input logic    i_clk,
   input logic    i_rst_n,
@@ -20,7 +26,8 @@ module qm_props
   input logic    i_grant_valid,
   input core_t   i_grant_core,
   input logic    o_rec_valid,
-  input record_t o_rec
+  input record_t o_rec,
+  input logic    o_mark_free
 );
 
   localparam int unsigned SLOT_BITS = $clog2(NUM_SLOTS);
@@ -28,6 +35,9 @@ module qm_props
   localparam int unsigned CORE_BITS = (NUM_CORES > 1) ? $clog2(NUM_CORES) : 1;
   localparam int unsigned RECORD_WAIT_BITS = $clog2(RECORD_BOUND + 2);
   localparam int unsigned STORE_SEQ_LSB = $bits(diffs_t);
+  localparam int unsigned HEAD_WAIT_BITS = $clog2(HEAD_BOUND + 2);
+  localparam int unsigned MARK_DEPTH = MARK_ITEMS / 2;
+  localparam int unsigned MARK_WAIT_BITS = $clog2(MARK_BOUND + 3);
 
   typedef logic [SLOT_BITS-1:0] lane_slot_t;
   typedef logic [POS_BITS-1:0] pos_t;
@@ -254,6 +264,58 @@ module qm_props
   assert property (@(posedge i_clk) disable iff (!active) !o_rec_valid || !rec_sent
     || o_rec.seq[SEQ_BITS-1:0] > rec_last_seq);
 
+  // Marker bound. Each marker counts the cycles from its arrival, and its
+  // bank entry must be free within MARK_BOUND of them, whatever the jobs do.
+  // The entry retires one cycle before its o_mark_free pulse.
+  logic [MARK_DEPTH-1:0]                     mark_held_r;
+  logic [MARK_DEPTH-1:0][MARK_WAIT_BITS-1:0] mark_wait_r;
+  logic                                      mark_wait_ok;
+
+  always_ff @(posedge i_clk) begin
+    logic [MARK_DEPTH-1:0]                     held;
+    logic [MARK_DEPTH-1:0][MARK_WAIT_BITS-1:0] waited;
+    logic                                      placed;
+    held   = mark_held_r;
+    waited = mark_wait_r;
+    if (o_mark_free) begin
+      for (int e = 0; e < MARK_DEPTH - 1; e++) begin
+        held[e]   = held[e+1];
+        waited[e] = waited[e+1];
+      end
+      held[MARK_DEPTH-1] = 1'b0;
+    end
+    placed = 1'b0;
+    for (int e = 0; e < MARK_DEPTH; e++) begin
+      if (held[e] && waited[e] <= MARK_WAIT_BITS'(MARK_BOUND + 1)) begin
+        waited[e] = waited[e] + 1'b1;
+      end else if (!held[e] && !placed && i_mark_valid
+          && (i_mark.enter_valid || i_mark.leave_valid)) begin
+        held[e]   = 1'b1;
+        waited[e] = MARK_WAIT_BITS'(1);
+        placed    = 1'b1;
+      end
+    end
+    if (!i_rst_n || i_init) begin
+      mark_held_r <= '0;
+      mark_wait_r <= '0;
+    end else begin
+      mark_held_r <= held;
+      mark_wait_r <= waited;
+    end
+  end
+
+  always_comb begin
+    mark_wait_ok = 1'b1;
+    for (int e = 0; e < MARK_DEPTH; e++) begin
+      if (mark_held_r[e] && mark_wait_r[e] > MARK_WAIT_BITS'(MARK_BOUND + 1)) begin
+        mark_wait_ok = 1'b0;
+      end
+    end
+  end
+
+  p_mark_applied :
+  assert property (@(posedge i_clk) disable iff (!active) mark_wait_ok);
+
   for (genvar c = 0; c < NUM_CORES; c++) begin : g_core
     row_t                        rows_r      [ NUM_SLOTS];
     lane_slot_t                  places_r    [RING_DEPTH];
@@ -459,7 +521,7 @@ module qm_props
     // arbiter that grants staged cores without delay.
     logic free;
 
-    assign free = !i_job_valid && !(commit_r && commit_slot_r == places_r[head])
+    assign free = !i_job_valid && !(commit_r && commit_slot_r == places_r[head] && s0_valid[c])
         && !((|mark_pend) && !commit_r);
 
     logic [RECORD_WAIT_BITS-1:0] wait_r  [NUM_SLOTS];
@@ -487,6 +549,29 @@ module qm_props
 
     p_record_progress :
     assert property (@(posedge i_clk) disable iff (!active) wait_ok);
+
+    // Head staging. A live record at the head of the queue, with nothing
+    // staged, is staged within HEAD_BOUND cycles whatever the jobs do. The
+    // count starts again when the head moves on to the next record. Cycles
+    // without a commit while a marker is unwritten here are not counted,
+    // because the marker takes them, and p_mark_applied bounds those.
+    logic                      head_live;
+    logic [HEAD_WAIT_BITS-1:0] head_wait_r;
+
+    assign head_live = (count != '0) && live[places_r[head]]
+        && (rows_r[places_r[head]].pos == head);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_init || !head_live || s0_valid[c] || head != head_prev_r) begin
+        head_wait_r <= '0;
+      end else if (!((|mark_pend) && !commit_r) && head_wait_r <= HEAD_WAIT_BITS'(HEAD_BOUND)) begin
+        head_wait_r <= head_wait_r + 1'b1;
+      end
+    end
+
+    p_head_staged :
+    assert property (@(posedge i_clk) disable iff (!active)
+      head_wait_r <= HEAD_WAIT_BITS'(HEAD_BOUND));
   end
 
 endmodule
@@ -507,6 +592,7 @@ bind tio_queue_mgr qm_props #(
   .i_grant_valid(i_grant_valid),
   .i_grant_core (i_grant_core),
   .o_rec_valid  (o_rec_valid),
-  .o_rec        (o_rec)
+  .o_rec        (o_rec),
+  .o_mark_free  (o_mark_free)
 );
 `endif
