@@ -12,10 +12,8 @@ module tb_queue_mgr;
   localparam int unsigned STAGE_BOUND = 200;
   localparam int unsigned SUB_BOUND = 3;
   localparam int unsigned MARK_CREDITS = 2;
-  localparam int unsigned LAND_BOUND = 5;
-  // o_mark_free is registered, so it shows a landing one cycle later
-  localparam int unsigned FREE_DELAY = 1;
   localparam int unsigned HOLD_JOBS = 40;
+  localparam int unsigned HEAD_JOBS = 300;
   localparam int unsigned FIRST_INSTR = 100;
 
   // Grant modes of the stand-in arbiter
@@ -87,6 +85,7 @@ module tb_queue_mgr;
   cores_t                            drop_inc;
   cores_t                            conflation_inc;
   logic                              mark_free;
+  logic                              mark_gap;
   count_t          [  NUM_CORES-1:0] drop_count;
   count_t          [  NUM_CORES-1:0] conflation_count;
 
@@ -131,6 +130,7 @@ module tb_queue_mgr;
   int unsigned                       mark_sent;
   int unsigned                       mark_freed;
   int                                last_free_cyc;
+  int                                gap_at                [        $];
   sub_op_t                           sub_queue             [        $];
   sub_op_t                           sub_active;
   bit                                sub_busy;
@@ -158,6 +158,9 @@ module tb_queue_mgr;
   int unsigned                       cov_mark_back_to_back;
   int unsigned                       cov_mark_behind_drops;
   int unsigned                       cov_reset_all_full;
+  int unsigned                       cov_job_stage;
+  int unsigned                       cov_mark_gap;
+  int unsigned                       cov_head_stream;
 
   tio_queue_mgr dut (
     .i_clk           (clk),
@@ -182,6 +185,7 @@ module tb_queue_mgr;
     .o_rec_valid     (rec_valid),
     .o_rec           (rec),
     .o_mark_free     (mark_free),
+    .o_mark_gap      (mark_gap),
     .o_drop_inc      (drop_inc),
     .o_conflation_inc(conflation_inc)
   );
@@ -227,6 +231,9 @@ module tb_queue_mgr;
         end
         if (dut.g_lane[c].u_lane.i_dec_valid && dut.g_lane[c].u_lane.job_mark_hit) begin
           cov_mark_override++;
+        end
+        if (dut.g_lane[c].u_lane.job_stage) begin
+          cov_job_stage++;
         end
         if (dut.g_lane[c].u_lane.drop_write && dut.g_lane[c].u_lane.i_job_read
             && dut.g_lane[c].u_lane.i_job_read_slot == dut.g_lane[c].u_lane.pop_slot_r) begin
@@ -582,9 +589,46 @@ module tb_queue_mgr;
     sub_done++;
   endfunction
 
-  // One clock cycle: the inputs set for this cycle are sampled, the outputs of
-  // the next one are read and the model catches up.
+  // The job stream keeps clear the cycles of each gap that the queue manager
+  // asks for, as the drain does
+  function automatic bit gap_blocked(input int at);
+    foreach (gap_at[i]) begin
+      if (at >= gap_at[i] + int'(MARK_GAP_DELAY)
+          && at < gap_at[i] + int'(MARK_GAP_DELAY + MARK_GAP_CYCLES)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  // One clock cycle. A job that falls into a gap waits, together with a
+  // marker of its cycle, so that the two keep their order.
   task automatic step();
+    job_t    held_job;
+    cores_t  held_hit;
+    logic    held_mark_valid;
+    marker_t held_mark;
+    while (job_valid && gap_blocked(cyc)) begin
+      held_job        = job;
+      held_hit        = hit;
+      held_mark_valid = mark_valid;
+      held_mark       = mark;
+      job_valid       = 1'b0;
+      mark_valid      = 1'b0;
+      mark            = '0;
+      step_cycle();
+      job_valid  = 1'b1;
+      job        = held_job;
+      hit        = held_hit;
+      mark_valid = held_mark_valid;
+      mark       = held_mark;
+    end
+    step_cycle();
+  endtask
+
+  // The inputs set for this cycle are sampled, the outputs of the next one are
+  // read and the model catches up.
+  task automatic step_cycle();
     int h;
     arbitrate();
     sub_drive();
@@ -634,6 +678,13 @@ module tb_queue_mgr;
     mark_valid = 1'b0;
     mark = '0;
     grant_valid = 1'b0;
+    if (rst_n && mark_gap) begin
+      gap_at.push_back(cyc);
+      cov_mark_gap++;
+    end
+    while (gap_at.size() > 0 && gap_at[0] + int'(MARK_GAP_DELAY + MARK_GAP_CYCLES) < cyc) begin
+      void'(gap_at.pop_front());
+    end
     if (rst_n) begin
       sub_observe();
     end
@@ -1046,14 +1097,12 @@ module tb_queue_mgr;
   endtask
 
   // A core without credit drops on every job at full rate, so its lane has no
-  // free write and two markers wait there. The next marker holds the jobs
-  // behind it, as the drain does, and the waiting markers must land within
-  // LAND_BOUND cycles of the last job commit.
+  // free write. Two markers wait there until each asks for a gap in the job
+  // stream, and both bank entries must be free before the stream ends.
   task automatic case_marker_behind_drops();
     int s;
     int freed_before;
-    int last_commit;
-    bit held;
+    int gaps_before;
     grant_mode[5] = MODE_HELD;
     for (s = 380; s < 480; s++) begin
       slot_instr[s] = next_instr++;
@@ -1075,6 +1124,7 @@ module tb_queue_mgr;
 
     // Two moves, each an enter and a leave item
     freed_before = int'(mark_freed);
+    gaps_before  = int'(cov_mark_gap);
     for (int n = 0; n < int'(HOLD_JOBS); n++) begin
       if (n == 2) begin
         set_mark(490, 493);
@@ -1083,23 +1133,14 @@ module tb_queue_mgr;
         set_mark(491, 494);
       end
       set_job(s, 32'h2, 8'h20);
-      last_commit = cyc + 1;
       s++;
       step();
       step();
     end
-    held = (mark_credits() == 0) && (int'(mark_freed) == freed_before);
-
-    // The jobs pause until the credits are back
-    while (mark_credits() < int'(MARK_CREDITS)
-        && cyc - last_commit <= int'(LAND_BOUND + FREE_DELAY) + 2) begin
-      step();
-    end
-    if (mark_credits() < int'(MARK_CREDITS)
-        || last_free_cyc - last_commit > int'(LAND_BOUND + FREE_DELAY)) begin
-      error($sformatf("markers landed %0d cycles after the last job commit",
-                      last_free_cyc - int'(FREE_DELAY) - last_commit));
-    end else if (held) begin
+    if (int'(mark_freed) - freed_before != 2) begin
+      error($sformatf("%0d of two markers applied while the core dropped on every job",
+                      int'(mark_freed) - freed_before));
+    end else if (int'(cov_mark_gap) > gaps_before) begin
       cov_mark_behind_drops++;
     end
     set_mark(492, -1);
@@ -1108,6 +1149,35 @@ module tb_queue_mgr;
       s++;
     end
     grant_mode[5] = MODE_FAST;
+    drain();
+  endtask
+
+  // Jobs on the head slot of a core at full rate. The core is held first, so
+  // that the slot waits at the head, and then granted. Each job must stage
+  // the record that it folds into, or the core gets no record while the
+  // stream lasts.
+  task automatic case_head_stream();
+    int unsigned stages_before;
+    grant_mode[3] = MODE_HELD;
+    for (int s = 500; s < 502; s++) begin
+      slot_instr[s] = next_instr++;
+      sub_access(1'b1, s, 8'h08);
+    end
+    sub_wait();
+    send_job(501, 32'h1, 8'h08);
+    send_job(500, 32'h2, 8'h08);
+    stages_before = cov_job_stage;
+    for (int n = 0; n < int'(HEAD_JOBS); n++) begin
+      if (n == 10) begin
+        grant_mode[3] = MODE_FAST;
+      end
+      set_job(500, 32'(1) << (n % 32), 8'h08);
+      step();
+      step();
+    end
+    if (cov_job_stage > stages_before) begin
+      cov_head_stream++;
+    end
     drain();
   endtask
 
@@ -1298,6 +1368,7 @@ module tb_queue_mgr;
     case_mark_after_drop();
     case_drop_then_victim();
     case_marker_behind_drops();
+    case_head_stream();
     drain();
     case_reset_all_full();
     drain();
@@ -1321,13 +1392,15 @@ module tb_queue_mgr;
              cov_drop_bypass, cov_mark_back_to_back, cov_mark_behind_drops);
     $display("reset with every queue full %0d, marker credits %0d sent %0d returned",
              cov_reset_all_full, mark_sent, mark_freed);
+    $display("head records staged by their job %0d, head stream %0d, marker gaps %0d",
+             cov_job_stage, cov_head_stream, cov_mark_gap);
 
     if (cov_grant_job_same == 0 || cov_conflate_staged == 0 || cov_drop == 0
         || cov_mark_job_same == 0 || cov_dead_place_drop == 0 || cov_dead_pop == 0
         || cov_hidden_delivered == 0 || cov_sub_under_drops < 50 || cov_mark_override == 0
         || cov_latency[0] == 0 || cov_latency[1] == 0 || cov_reset_full == 0
         || cov_sub_in_sweep == 0 || cov_drop_bypass == 0 || cov_mark_back_to_back == 0
-        || cov_mark_behind_drops == 0 || cov_reset_all_full == 0) begin
+        || cov_mark_behind_drops == 0 || cov_reset_all_full == 0 || cov_head_stream == 0) begin
       error("a directed case did not reach its cycle");
     end
     if (mark_freed != mark_sent) begin
