@@ -1258,6 +1258,7 @@ package tio_tb_test_pkg;
   `include "tio_tb_tests_system.svh"
   `include "tio_tb_tests_regs.svh"
   `include "tio_tb_tests_traffic.svh"
+  `include "tio_tb_tests_waits.svh"
 
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
@@ -1428,6 +1429,14 @@ package tio_tb_test_pkg;
       "kset_traffic": begin
         test_kset_traffic kset_traffic = new();
         return kset_traffic;
+      end
+      "head_stream": begin
+        test_head_stream head_stream = new();
+        return head_stream;
+      end
+      "marker_drops": begin
+        test_marker_drops marker_drops = new();
+        return marker_drops;
       end
       default: return null;
     endcase
