@@ -550,19 +550,25 @@ module qm_props
     p_record_progress :
     assert property (@(posedge i_clk) disable iff (!active) wait_ok);
 
-    // Head staging. A live record at the head of the queue, with nothing
-    // staged, is staged within HEAD_BOUND cycles whatever the jobs do. The
-    // count starts again when the head moves on to the next record. Cycles
-    // without a commit while a marker is unwritten here are not counted,
-    // because the marker takes them, and p_mark_applied bounds those.
+    // Head staging. While the core has a live record at the head of its
+    // queue and nothing staged, it must stage within HEAD_BOUND cycles,
+    // whatever the jobs do. A staging pop of a live record keeps the count
+    // going until the record is loaded, and a pop of a discarded place or a
+    // drop starts it again for the next record. Cycles without a commit while
+    // a marker is unwritten here are not counted, because the marker takes
+    // them, and p_mark_applied bounds those.
     logic                      head_live;
+    logic                      head_loading;
+    logic                      head_moved_on;
     logic [HEAD_WAIT_BITS-1:0] head_wait_r;
 
     assign head_live = (count != '0) && live[places_r[head]]
         && (rows_r[places_r[head]].pos == head);
+    assign head_loading = stage_pop_r && live[pop_slot_r];
+    assign head_moved_on = (head != head_prev_r) && !head_loading;
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || i_init || !head_live || s0_valid[c] || head != head_prev_r) begin
+      if (!i_rst_n || i_init || s0_valid[c] || !(head_live || head_loading) || head_moved_on) begin
         head_wait_r <= '0;
       end else if (!((|mark_pend) && !commit_r) && head_wait_r <= HEAD_WAIT_BITS'(HEAD_BOUND)) begin
         head_wait_r <= head_wait_r + 1'b1;
