@@ -146,6 +146,7 @@ module tio_qm_lane
   logic                   head_is_job;
   logic                   pop_ready;
   logic                   stage_pop;
+  logic                   job_head;
   logic                   job_pop;
   logic                   job_stage;
   logic                   drop_pop;
@@ -248,23 +249,25 @@ module tio_qm_lane
   // Head read and pops
   //
   // A staging pop comes before a job committing in the same cycle, so that
-  // job sees the freed place. When that job is on the head slot, the job pops
-  // the head itself: it stages the record it folds into, or drops a place
-  // that a marker left behind. It only does so into an empty staged register,
-  // which keeps the grant off the staged record's load. Outside commit cycles
-  // a staging waits while a marker is unwritten here, because the marker
+  // job sees the freed place. When that job is on the head slot, the job
+  // pops the head itself: it stages the record it folds into, or drops a
+  // place that a marker left behind. It stages only into an empty staged
+  // register, which keeps the grant off the staged record's load, but drops
+  // a place also when the staged record is granted. Outside commit cycles a
+  // staging waits while a marker is unwritten here, because the marker
   // takes that cycle's write. Markers may come in consecutive cycles, so a
-  // wait in commit cycles as well could hold stagings for as long as markers
-  // keep coming. Stagings never follow a pop directly, because
-  // the head is only prefetched one place ahead. A drop is a pop by a push
-  // into a full queue.
+  // wait in commit cycles as well could hold stagings for as long as
+  // markers keep coming. Stagings never follow a pop directly, because the
+  // head is only prefetched one place ahead. A drop is a pop by a push into
+  // a full queue.
   assign mark_busy = |i_mark_pend;
   assign head_read = !i_init && !i_job_read && !ring_empty;
   assign head_is_job = i_dec_valid && (dec_slot_r == head_slot_r);
   assign pop_ready = head_read && !pop_r && !(mark_busy && !i_dec_valid);
   assign stage_pop = pop_ready && !head_is_job && (!s0_valid_r || i_grant);
-  assign job_pop = pop_ready && head_is_job && !s0_valid_r;
-  assign job_stage = job_pop && job_live && (job_row.pos == head_r);
+  assign job_head = job_live && (job_row.pos == head_r);
+  assign job_pop = pop_ready && head_is_job && (!s0_valid_r || (i_grant && !job_head));
+  assign job_stage = job_pop && job_head;
   assign drop_pop = job_push && ring_full && !stage_pop && !job_pop;
   assign pop = stage_pop || job_pop || drop_pop;
   assign head_nxt = head_r + POS_BITS'(pop);
