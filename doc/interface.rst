@@ -239,6 +239,15 @@ resync flag set, the conflated flag clear, not pending, and the core's ``DROPS``
 The record state of every slot carries the kernel outputs, instrument and
 sequence number of the slot's latest job, shared by all cores.
 
+A core that has no staged record in cycle t, because the last one was granted
+or there was none, stages its oldest pending record for the arbiter
+(``o_arb_staged``) in cycle t + 4 at the latest, whatever the jobs do. Each
+place ahead of that record left by a discarded record adds up to 3 cycles,
+and cycles in which a map call's markers are being applied to the core (see
+Remapping) are not counted. A job on the slot of the oldest record can be
+folded into it in the cycle in which it is staged, and the staged record then
+carries that job with ``CONFLATED`` set.
+
 A granted record is delivered with the accumulated mask and the two flags, the
 instrument, sequence number and d_J (with the core's ``J`` at grant time) of
 the slot's latest job, all as they stood before any job was applied in the
@@ -362,11 +371,16 @@ still delivered.
 
 Markers of several map calls can follow each other closely, for example when
 calls are made at an idle stream while the block is still working through a
-backlog of batches. They are applied in job order whatever their spacing. The
-block holds at most two markers at a time, so the jobs behind a third one
-wait until the oldest has been applied to every core. That takes at most
-three cycles once no job is being applied, and the third marker follows two
-cycles later. This only delays those jobs and never changes their records.
+backlog of batches. They are applied in job order whatever their spacing. A
+map call's markers are applied to every core's records within 42 cycles of
+their place in job order, whatever the traffic. Normally that takes a few
+cycles. A core that drops or restages a record after every job at the
+highest job rate (one job every two cycles) leaves no cycle free for a marker,
+so once a marker has waited 16 cycles the block holds the job stream for 3
+cycles to apply it. The block holds at most two markers at a time, so the jobs
+behind a third one wait until the oldest has been applied to every core, and
+the third marker follows two cycles later. All of this only delays jobs and
+never changes their records.
 
 Events for an unmapped instrument are dropped and counted in ``UNMAPPED``. A
 closing event for an unmapped instrument still closes its batch.
@@ -642,7 +656,14 @@ Performance
        valid in cycle 16 at the latest.
    * - Event rate while every 256-cycle window of the stream touches at most
        one slot per two events
-     - One event per cycle, ``o_s_tready`` always high
+     - One event per cycle, ``o_s_tready`` always high, with the limit on
+       map calls below
    * - Delivery rate
      - One beat per cycle over all cores, at most one beat every two cycles
        for one core
+
+A map call made while a core drops or restages a record after every job can
+hold the job stream for 3 cycles (see Remapping). At the highest event rate
+the block makes these cycles up only when the stream slows, and its buffers
+hold the delayed jobs of 64 such map calls. More such calls without a pause
+in the stream can make ``o_s_tready`` fall.

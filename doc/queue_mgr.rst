@@ -225,10 +225,33 @@ staged record and the row is cleared with the other-side write. If not, the
 place held a discarded record and is skipped. A lane stages at most once every
 two cycles, so one core gets at most one beat every two cycles.
 
-A staging pop waits one cycle when the job committing in the same cycle is on
-the head slot. The job then folds into the row, and the staging takes the
-folded record in a later cycle. For a job on any other slot, the staging comes
-first and the job sees the freed place.
+A job that commits on the head slot while nothing is staged pops the head
+itself. If the head place is the job's live record, the job folds its mask in
+and loads the staged record directly, with the conflated flag set, and writes
+the row clear. If the place was left by a discarded record, the job drops the
+place and carries on as usual. The pop happens in the commit cycle and needs
+no write of its own, so a job stream on the head slot cannot hold the lane's
+stagings. For a job on any other slot, the staging comes first and the job
+sees the freed place.
+
+The job only stages into an empty staged register, not into one that is
+granted in the same cycle, so the grant does not reach the staged record's
+load. A grant in a commit cycle on the head slot therefore lets the staging
+wait for the next commit or free cycle. A place left by a discarded record is
+dropped in that cycle all the same, because that needs no load.
+
+With nothing staged, a live record at the head is staged within four cycles
+whatever the jobs do, leaving out cycles in which a marker holds the lane (see
+Markers). The four cycles are reached after a pop of a discarded place: the
+pop blocks the next cycle, a job arrival the one after, and a staging pop in
+the commit cycle loads the record one cycle later. A discarded place at the
+head costs up to three cycles in the same way.
+
+For example, core 3 has slot 41 queued at its head behind a staged slot 12 and
+gets a job on slot 41 every two cycles. Slot 12 is granted in cycle g. The
+next job commits in g+1 or g+2, finds nothing staged and slot 41 at the head,
+and stages slot 41 with its own mask folded in, so ``o_staged`` is set again
+one cycle later.
 
 Outside commit cycles a staging also waits while a marker is unwritten in its
 lane, because the marker takes that cycle's write. In a commit cycle no marker
@@ -265,23 +288,26 @@ marker and gets one back with each ``o_mark_free`` pulse, from the cycle
 after the pulse, so markers can arrive in consecutive cycles and never find
 the bank full.
 
-A marker can wait in a lane for as long as every cycle of that lane writes a
-job, a drop or a staging load. This needs jobs at the full rate of one every
-two cycles together with a drop or a restaging after every job, for example in
-a core without credit whose queue is full. While it lasts, the two bank
-entries stay taken, the drain holds its next marker for lack of a credit, and
-the jobs behind that marker wait as well. The pause gives the lane free
-writes. If the last job commits in cycle C, its drop or staging load takes
-C+1, the at most four items of the two markers are written in C+2 to C+5,
-the last entry retires in C+5 at the latest and its ``o_mark_free`` pulse
-comes in C+6. The unit testbench checks this bound with two markers of two
-items each, and measures exactly five cycles to the retire.
+A marker can find no free write in a lane for as long as every cycle of that
+lane writes a job, a drop or a staging load. This needs jobs at the full rate
+of one every two cycles together with a drop or a restaging after every job,
+for example in a core without credit whose queue is full. The bank therefore
+counts how long its oldest entry has waited. After ``MARK_GAP_WAIT`` (16)
+cycles it pulses ``o_mark_gap``, and the drain holds its next job for
+``MARK_GAP_CYCLES`` (3) cycles. The gap reaches the lanes ``MARK_GAP_DELAY``
+(8) cycles after the pulse, through the drain's counter, the kernel and the
+matcher. The last job before the gap commits in the first cycle of the gap and
+its drop or staging load takes the second. The third cycle and the arrival
+cycle of the next job are then free for writes, enough for both items of the
+oldest entry in every lane. No new request follows for ``MARK_GAP_DELAY +
+MARK_GAP_CYCLES + 1`` (12) cycles, the time the gap needs to take effect.
 
-For the specification we suggest: "The block takes remap markers in
-consecutive cycles. A marker can wait inside the block while jobs arrive at
-the full rate and a core drops or restages on every job, and the events
-behind a third marker then wait until the first two have been applied, at
-most five cycles after the last job."
+An entry that arrives as the oldest is applied within 16 + 13 = 29 cycles of
+its arrival. An entry behind another can also wait for that one's gap, and
+every marker is applied within ``MARK_GAP_WAIT + 2 x (MARK_GAP_DELAY + 5)`` =
+42 cycles. A gap costs the drain at most three cycles, once per map call made
+under such traffic. ``tio_queue_mgr`` asserts that the job stream keeps each
+gap clear (``a_gap_kept``).
 
 Capacity and discarded places
 -----------------------------
@@ -317,8 +343,8 @@ Ordering
      - Marker first, the job sees the row after the marker.
    * - Staging pop and job commit on another slot, one cycle
      - Staging first, the job sees the freed place.
-   * - Staging and job on the head slot
-     - Job first, the staging waits a cycle and takes the folded record.
+   * - Staging and job on the head slot, nothing staged
+     - Job first, then the job stages the folded record itself.
    * - Drop and new record in one core, one cycle
      - Drop first, then the record takes the tail place. The rows are
        written in C (new record) and C+1 (dropped record).
@@ -372,6 +398,10 @@ Interface
      - Enter and leave markers, each needing a credit
    * - ``o_mark_free``
      - A marker bank entry retired, one credit back to the sender
+   * - ``o_mark_gap``
+     - A marker has waited ``MARK_GAP_WAIT`` cycles, and the sender keeps
+       the job stream clear in cycles ``MARK_GAP_DELAY`` to
+       ``MARK_GAP_DELAY + MARK_GAP_CYCLES - 1`` after the pulse
    * - ``i_jsel``
      - Output select per core, used at grant
    * - ``i_sub_req`` ... ``o_sub_rdata``
@@ -388,8 +418,10 @@ Interface
    * - ``i_init``, ``i_init_addr``
      - Reset sweep, which zeroes one row of every memory per cycle
 
-The parameters ``NUM_CORES``, ``NUM_SLOTS`` and ``RING_DEPTH`` default to the
-package values. ``RING_DEPTH`` must be a power of two and at least 2.
+The parameters ``NUM_CORES``, ``NUM_SLOTS``, ``RING_DEPTH`` and
+``MARK_GAP_WAIT`` default to the package values. ``RING_DEPTH`` must be a
+power of two and at least 2. The proof sets ``MARK_GAP_WAIT`` to 2 so that a
+whole marker wait fits its depth.
 
 Verification
 ------------
@@ -437,8 +469,9 @@ test fails if one was not.
    * - Drop, then a job on the victim slot in the next cycle
      - the job arrives in the cycle of the drop's row write
    * - Core dropping on every job at full rate, with markers waiting
-     - two markers held through 40 jobs, bank empty within five cycles of
-       the last commit
+     - two markers applied through gaps while the 40 jobs go on
+   * - Jobs on the head slot at full rate, core held and then granted
+     - jobs stage their head record, no core waits 200 cycles
    * - Markers whenever a credit is free, all cores restaging
      - markers in consecutive cycles, bank never overflows (assertion)
    * - Reset with every queue full and every core staged
@@ -471,6 +504,12 @@ its directed cases on its own and does not read them.
      - new record into an idle core's staged record
    * - ``c_dead_place_at_head``
      - push that pops a discarded head place without a drop
+   * - ``c_job_stages_head``
+     - job on the head slot stages the record it folds into
+   * - ``c_job_pops_dead_head``
+     - job on the head slot drops a discarded head place
+   * - ``c_marker_gap``
+     - a marker asks the drain for a gap
 
 The lane also keeps a simulation-only copy of its queue, against which
 assertions check the head register, the read ahead, and that every pending
@@ -537,11 +576,24 @@ slot, and not only on delivered records.
    * - ``p_record_progress``
      - A live queued record is staged or discarded within 2 x places + 1
        counted cycles (5 at two places, 65 at 32)
+   * - ``p_head_staged``
+     - A live record at the head, with nothing staged, is staged within four
+       counted cycles, whatever the jobs do
+   * - ``p_mark_applied``
+     - Every marker's bank entry is free within ``MARK_GAP_WAIT + 2 x
+       (MARK_GAP_DELAY + 5)`` cycles of its arrival (28 in the proof with
+       ``MARK_GAP_WAIT`` at 2, 42 in the block), whatever the jobs do
 
 The progress count leaves out the cycles in which the lane may not stage by
-its own rules: a job arrival, a commit on the head slot, and a cycle without
-a commit while a marker is unwritten in the lane. In the testbench it also
-leaves out cycles with a staged record, because grants are held there. The
+its own rules: a job arrival, a commit on the head slot while a record is
+staged, and a cycle without a commit while a marker is unwritten in the lane.
+In the testbench it also leaves out cycles with a staged record, because
+grants are held there. The head count of ``p_head_staged`` leaves out only
+the marker cycles, which ``p_mark_applied`` bounds. It runs on through a
+staging pop until the record is loaded, and starts again when a discarded
+place or a dropped record leaves the head. At two places a head bound of three
+fails (``-DQM_HEAD_BOUND=3`` on the harness), so four is tight. The harness keeps the job stream clear of each gap that the
+design asks for, as the drain does. The
 ``grant_all`` task grants every staged core without delay (in turns when both
 are staged) and counts those cycles too. At two places a bound of four fails
 there (``-DQM_RECORD_BOUND=4`` on the harness), so five is tight. The grant is
@@ -600,12 +652,6 @@ properties, ``abc pdr`` closed ``p_levels_kept``, ``p_delivered_levels`` and
 ``p_lane_view`` after 6 to 11 minutes, and ``p_live_place`` of one core, but
 not the rest within 15 minutes, and k-induction at depth 6 failed from
 unreachable states. These properties are therefore bounded.
-
-A job stream on a lane's head slot at the full rate of one job every two
-cycles holds that lane's stagings for as long as it lasts, because every
-other cycle is an arrival and every commit is on the head slot. Nothing is
-lost, since the jobs fold into the head record, but the records behind it wait.
-The progress property leaves these cycles out and so does not show this wait.
 
 Run a task from the repository root with, for example,
 ``make formal PROOFS=queue_mgr_ring2_bmc``.
