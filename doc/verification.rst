@@ -678,6 +678,37 @@ accesses or map calls with traffic in ways the tests above do not.
        every other such round). Three seeds.
      - Tracker checks with ``D`` and ``RMAP`` of every slot.
 
+Waits under full-rate job streams
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Two tests hold the queue manager at one job every two cycles in the ways
+that left a core or a marker without a bound in release 1.0. Both fail on
+that release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks besides the model
+   * - ``head_stream``
+     - Core 0 has no credit, a staged record of one instrument and a queued
+       record of another. 400 two-event batches on the second instrument
+       follow at full rate, and core 0 gets credit 64 cycles into them, once
+       their jobs fold into the record at the head of its queue.
+     - Core 0 gets a beat at least every 16 cycles while the stream lasts
+       (release 1.0 gave one beat in 735 cycles), ``o_s_tready`` high and
+       the credit balance.
+   * - ``marker_drops``
+     - Core 0 has no credit and 40 subscribed instruments, which 1,200
+       two-event batches visit in turn at full rate, so it drops on every
+       job. Under that stream 64 map calls move one instrument between two
+       slots, each with an enter and a leave marker.
+     - ``o_s_tready`` high throughout, which the specification allows for 64
+       such calls at 3 cycles each (release 1.0 lost it at cycle 2,461),
+       ``DROPS`` of core 0 at least 1,120, and the credit balance.
+
 Unit testbenches
 ----------------
 
@@ -843,6 +874,16 @@ iterations into one signal and cover that outside the loop, as
      - ``tio_coalescer_drain``
      - The drain holds a marker back for lack of marker credit.
      - ``remap_burst``, ``remap_mix``
+   * - ``c_job_stages_head``
+     - ``tio_qm_lane``
+     - A job on the slot at the head of a queue, with nothing staged, stages
+       the record that it folds into.
+     - ``head_stream`` and most tests with several jobs on one slot
+   * - ``c_marker_gap``
+     - ``tio_queue_mgr``
+     - A marker that waited 16 cycles asks the drain for a gap in the job
+       stream.
+     - ``marker_drops``
 
 Staging in the other phase of the two-cycle schedule alone takes 17 or 18
 cycles, so a beat within 16 cycles of a one-event batch went through the
