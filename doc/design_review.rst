@@ -224,3 +224,40 @@ reorders a record or a count, or that hangs, and the three faults below.
      - The page says that they never meet.
      - None, documentation only
 
+
+Waits without a bound in release 1.0
+------------------------------------
+
+Release 1.0 listed two waits of the queue manager among its known issues.
+Each failing case below is a test that fails on that release.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Check (make target)
+   * - W1
+     - Two-event batches on one instrument give a job every two cycles on the
+       slot at the head of a core's queue. Every other cycle is an arrival
+       and every commit is on the head slot, so the core stages nothing while
+       the stream lasts, although it has credit.
+     - High
+     - A job on the head slot with nothing staged stages the record it folds
+       into, in its own commit cycle.
+     - ``head_stream``, ``qm_unit_1`` (``make test``), ``p_head_staged``
+       (``make formal``), ``c_job_stages_head`` (``make coverage``)
+   * - W2
+     - A core without credit drops on every job at the full job rate, so its
+       lane writes a job row or a dropped row in every cycle and a marker
+       never gets its write. Every second map call then finds no marker
+       credit and holds the drain until the jobs already past it have been
+       applied, and 64 calls under the stream make ``o_s_tready`` fall.
+     - Medium
+     - A marker that has waited 16 cycles asks the drain for a gap of three
+       cycles, and every marker is applied within 42 cycles.
+     - ``marker_drops``, ``qm_unit_1`` (``make test``), ``p_mark_applied``
+       (``make formal``), ``c_marker_gap`` (``make coverage``)
