@@ -210,6 +210,14 @@ entries read back to back. In ``remap_burst``, twelve marker entries behind a
 ten or eleven cycles, which is the round trip of a credit when the cores
 are idle.
 
+The queue manager can also ask for a gap in the job stream, when a marker has
+waited 16 cycles in a lane that writes a job row, a dropped row or a staged
+record in every cycle. A pulse of ``i_mark_gap`` loads ``gap_r`` with
+``MARK_GAP_CYCLES`` (3), and while it counts down the read register is held
+and nothing is bypassed, as without a credit. No job leaves in those three
+cycles, so the jobs after the gap reach the queue manager three cycles later
+and the lane gets two free writes for the marker.
+
 Ring entries are freed as the header side reads them. A batch queue entry is
 freed when the first entry of the following batch is read, because only then
 is it certain that the batch's last header has been read.
@@ -334,6 +342,10 @@ Registers
      - 2
      - 2
      - Free marker bank entries not yet taken
+   * - ``gap_r``
+     - 2
+     - 0
+     - Cycles of a requested gap in the job stream still to come
    * - ``hint_valid_r``, ``hint_idx_r``
      - 1, 8
      - 0, none

@@ -105,7 +105,10 @@ Matcher to queue manager (``job_t``)
    of a batch with markers leaves its read register or is bypassed, and gets
    one back with each pulse. Without a credit it holds that entry and every
    entry behind it. Markers can therefore arrive in consecutive cycles, and
-   never more than two are in the bank or on their way to it.
+   never more than two are in the bank or on their way to it. A marker that
+   has waited 16 cycles for a write makes the queue manager pulse
+   ``o_mark_gap``, and the drain then starts no job for three cycles. The gap
+   reaches the queue manager 8 to 10 cycles after the pulse.
 
 Queue manager and egress
    ``o_staged`` tells which cores have a staged record. The egress grants at
