@@ -612,38 +612,42 @@ accepting output is granted. That is left to the egress.
      - one pending, resync masks, record after grant with its seq, queue of 2
      - ``abc pdr``
      - induction
-     - 90 s
+     - 134 s
    * - ``queue_mgr_ring4_prove``
      - the same, queue of 4
      - ``abc pdr``
      - induction
-     - 97 s
+     - 365 s
    * - ``queue_mgr_ring2_bmc``
      - all properties, queue of 2
      - ``abc bmc3``
      - 40 cycles
-     - 121 s
+     - 512 s
    * - ``queue_mgr_ring4_bmc``
      - all properties, queue of 4
      - ``abc bmc3``
      - 32 cycles
-     - 85 s
+     - 345 s
    * - ``queue_mgr_grant_all``
      - progress with held records counted, queue of 2
      - ``abc bmc3``
      - 64 cycles
-     - 48 s
+     - 21 s
    * - ``queue_mgr_cover``
      - a drop, a conflated record, a resync record, markers in consecutive
-       cycles, a job on a drop's victim in the cycle of its write
+       cycles, a job on a drop's victim in the cycle of its write, a job
+       that stages its head record, a marker gap
      - ``smtbmc yices``
      - all within 24 cycles
-     - 4 s
+     - 18 s
 
 Depths count from reset, and traffic starts after five cycles of reset and
 sweep. The times come from one run of ``make formal`` with the six tasks in
-``PROOFS`` and ``NPROC=3`` on the shared machine, which took 175 s in all.
-Each task takes one core, and ``make formal`` runs tasks side by side up to
+``PROOFS`` and ``NPROC=2`` on the shared machine at a load average of 20 to
+40, which took 710 s in all. The release 1.0 design took 175 s in all on a
+far lighter load. Run side by side at the same load, its ``ring2_bmc`` task
+reached a depth of 17 cycles in 66 s and this design's in 69 s. Each
+task takes one core, and ``make formal`` runs tasks side by side up to
 ``NPROC`` cores, so on eight cores the whole list takes about as long as its
 longest task.
 
