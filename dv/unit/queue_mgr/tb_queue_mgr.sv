@@ -9,6 +9,7 @@ module tb_queue_mgr;
   localparam int unsigned POOL = 48;
   localparam int unsigned DEFAULT_CYCLES = 30000;
   localparam int unsigned MIN_CHECKED = 3000;
+  localparam int unsigned MAX_ERRORS = 100;
   localparam int unsigned STAGE_BOUND = 200;
   localparam int unsigned SUB_BOUND = 3;
   localparam int unsigned MARK_CREDITS = 2;
@@ -243,9 +244,14 @@ module tb_queue_mgr;
     end
   end
 
+  // A broken design can report in every cycle for a long time, so the test
+  // stops after MAX_ERRORS reports
   function automatic void error(input string text);
     errors++;
     $display("ERROR: cycle %0d: %s", cyc, text);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "TEST FAILED, stopped after %0d errors", errors);
+    end
   endfunction
 
   function automatic int urange(input int low, input int high);
@@ -603,27 +609,35 @@ module tb_queue_mgr;
 
   // One clock cycle. A job that falls into a gap waits, together with a
   // marker of its cycle, so that the two keep their order.
+  // The cycle is stepped from one place only, because Verilator copies the
+  // whole cycle into every call.
   task automatic step();
+    bit      held;
     job_t    held_job;
     cores_t  held_hit;
     logic    held_mark_valid;
     marker_t held_mark;
-    while (job_valid && gap_blocked(cyc)) begin
-      held_job        = job;
-      held_hit        = hit;
-      held_mark_valid = mark_valid;
-      held_mark       = mark;
-      job_valid       = 1'b0;
-      mark_valid      = 1'b0;
-      mark            = '0;
+    forever begin
+      held = job_valid && gap_blocked(cyc);
+      if (held) begin
+        held_job        = job;
+        held_hit        = hit;
+        held_mark_valid = mark_valid;
+        held_mark       = mark;
+        job_valid       = 1'b0;
+        mark_valid      = 1'b0;
+        mark            = '0;
+      end
       step_cycle();
+      if (!held) begin
+        break;
+      end
       job_valid  = 1'b1;
       job        = held_job;
       hit        = held_hit;
       mark_valid = held_mark_valid;
       mark       = held_mark;
     end
-    step_cycle();
   endtask
 
   // The inputs set for this cycle are sampled, the outputs of the next one are
