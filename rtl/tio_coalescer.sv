@@ -29,6 +29,7 @@ module tio_coalescer
   output logic                         o_mark_valid,
   output marker_t                      o_mark,
   input  logic                         i_mark_free,
+  input  logic                         i_mark_gap,
   output logic                         o_split_inc
 );
 
@@ -490,6 +491,7 @@ module tio_coalescer
       .i_bypass_mark  (p3_bypass_mark_r),
       .i_mark_rdata   (flag_rdata),
       .i_mark_free    (i_mark_free),
+      .i_mark_gap     (i_mark_gap),
       .i_bypass_kset  (bypass_kset_r),
       .i_bypass_bid   (bypass_bid_r),
       .i_bypass_ask   (bypass_ask_r),

@@ -1259,6 +1259,7 @@ package tio_tb_test_pkg;
   `include "tio_tb_tests_regs.svh"
   `include "tio_tb_tests_traffic.svh"
   `include "tio_tb_tests_timing.svh"
+  `include "tio_tb_tests_waits.svh"
 
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
@@ -1437,6 +1438,14 @@ package tio_tb_test_pkg;
       "reset_after_marker": begin
         test_reset_after_marker reset_after_marker = new();
         return reset_after_marker;
+      end
+      "head_stream": begin
+        test_head_stream head_stream = new();
+        return head_stream;
+      end
+      "marker_drops": begin
+        test_marker_drops marker_drops = new();
+        return marker_drops;
       end
       default: return null;
     endcase
