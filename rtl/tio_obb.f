@@ -1,0 +1,9 @@
+rtl/obb/tio_obb_pkg.sv
+rtl/ram/tio_ram_1rw.sv
+rtl/ram/tio_ram_1rw_tiles.sv
+rtl/obb/tio_obb_ingress.sv
+rtl/obb/tio_obb_orders.sv
+rtl/obb/tio_obb_levels.sv
+rtl/obb/tio_obb_egress.sv
+rtl/obb/tio_obb_csr.sv
+rtl/obb/tio_obb.sv
