@@ -183,7 +183,7 @@ cycles later. ``last``, ``op_last``, ``instr`` and ``seq`` are the slot's.
    * - PUBLISH
      - ``OP_PUBLISH`` with the slot's side
    * - CLOSE
-     - ``OP_NONE``
+     - ``OP_CLOSE``, which belongs to no instrument
 
 ``side`` is the order's side for MODIFY, MOVE, REDUCE and DELETE, the
 message's for ADD and PUBLISH. The MOVE slot learns from the MODIFY slot,

@@ -178,7 +178,9 @@ module tio_obb
     .o_event_count(event_count)
   );
 
-  tio_obb_csr u_csr (
+  tio_obb_csr #(
+    .INSTRUMENTS(INSTRUMENTS)
+  ) u_csr (
     .i_clk         (i_clk),
     .i_rst_n       (i_rst_n),
     .i_psel        (i_psel),

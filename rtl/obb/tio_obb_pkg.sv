@@ -143,7 +143,8 @@ package tio_obb_pkg;
     OP_LEVEL   = 3'd2,
     OP_MARK    = 3'd3,
     OP_CLEAR   = 3'd4,
-    OP_PUBLISH = 3'd5
+    OP_PUBLISH = 3'd5,
+    OP_CLOSE   = 3'd6
   } op_kind_e;
 
   typedef struct packed {
