@@ -25,13 +25,18 @@ RTL_LIST   := rtl/tio_obt.f
 MODEL_LIST := rtl/ram/models.f
 BUILD      := build
 
+# Every block has a top module of its own name and a file list rtl/NAME.f
+BLOCKS := tio_obt tio_obb
+
 include syn/synth.mk
 include tools/tools.mk
 
 list_files  = $(filter-out -% +%,$(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
 RTL_FILES   := $(call list_files,$(RTL_LIST))
 MODEL_FILES := $(call list_files,$(MODEL_LIST))
-NEEDED      := $(RTL_LIST) $(MODEL_LIST) $(RTL_FILES) $(MODEL_FILES)
+BLOCK_LISTS := $(foreach block,$(BLOCKS),rtl/$(block).f)
+BLOCK_FILES := $(sort $(foreach list,$(BLOCK_LISTS),$(call list_files,$(list))))
+NEEDED      := $(BLOCK_LISTS) $(MODEL_LIST) $(BLOCK_FILES) $(MODEL_FILES)
 MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
 .PHONY: all help sources lint elab test synth mutants coverage formal budgets pnr clean
@@ -50,12 +55,14 @@ sources:
 	fi
 
 lint: sources
-	verilator --lint-only -Wall --top-module $(TOP) -Irtl lint/verilator.vlt \
-	  -f $(RTL_LIST) -f $(MODEL_LIST)
-	slang --top $(TOP) --error-limit 0 -Werror -f $(RTL_LIST) -f $(MODEL_LIST)
+	set -e; for block in $(BLOCKS); do \
+	  verilator --lint-only -Wall --top-module $$block -Irtl lint/verilator.vlt \
+	    -f rtl/$$block.f -f $(MODEL_LIST); \
+	  slang --top $$block --error-limit 0 -Werror -f rtl/$$block.f -f $(MODEL_LIST); \
+	done
 
 elab: sources
-	$(ELAB_CHECK)
+	$(foreach block,$(BLOCKS),$(call ELAB_CHECK,$(block),rtl/$(block).f) &&) true
 
 # TESTS="name ..." runs part of the list
 test: sources
