@@ -2,12 +2,12 @@
 
 NPROC ?= $(shell nproc)
 
-# Elaboration check. The macro models are trusted and the macros stay black
-# boxes, as in synthesis.
-ELAB_CHECK = gatesyn lint --top $(TOP) --rules chip --no-latches \
+# Elaboration check of a block (top, file list). The macro models are trusted
+# and the macros stay black boxes, as in synthesis.
+ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches \
   $(foreach file,$(MODEL_FILES),--ours $(file)) \
   $(foreach macro,$(SYNTH_MACROS),--blackbox $(macro)) \
-  -f $(RTL_LIST)
+  -f $(2)
 
 # Tests in both simulators
 TEST_RUN = python3 tools/run_tests.py --build $(BUILD)/test -j $(NPROC) \
