@@ -6,3 +6,4 @@
 // top bits of the last column are never read.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/tio_ram_1r1w.sv" -match "*'rdata'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/tio_ram_1rw.sv" -match "*'rdata'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ram/tio_ram_1rw_tiles.sv" -match "*'rdata'*"

@@ -24,7 +24,10 @@ SYNTH_STD_LIBS := \
 
 # Macros that the RAM wrappers can place, as in rtl/ram/models.f
 SYNTH_MACROS := fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46 \
-                fakeram_512x8 fakeram7_256x32 fakeram_256x64 fakeram_32x46
+                fakeram_512x8 fakeram7_256x32 fakeram_256x64 fakeram_32x46 \
+                fakeram7_256x256 fakeram_256x128 fakeram7_256x34 fakeram7_2048x39 \
+                fakeram7_128x64 fakeram7_64x256 fakeram7_64x28 fakeram7_64x25 \
+                fakeram_64x22 fakeram7_64x21 fakeram_64x20
 SYNTH_MACRO_LIBS := $(foreach macro,$(SYNTH_MACROS),$(ASAP7_LIB_DIR)/$(macro).lib)
 
 # The platform's own list, which keeps the smallest drive strengths and
