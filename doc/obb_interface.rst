@@ -498,25 +498,25 @@ cycles, except that window writes wait as described below.
      - ``BOOK_COUNT`` k
      - RO
      - Bits 16:0 order count of level k, 0 beyond N
-   * - 0x200
+   * - 0x300
      - ``ORDER_ID_LO``
      - RW
      - Bits 31:0 of the order id to look up
-   * - 0x204
+   * - 0x304
      - ``ORDER_ID_HI``
      - RW
      - Bits 63:32 of the order id. A write looks the id up and completes
        when the order window holds the result.
-   * - 0x208
+   * - 0x308
      - ``ORDER_INFO``
      - RO
      - Bit 31 found (live under any instrument), bit 16 bank, bit 12 side,
        bits 11:0 instrument. All zero when not found.
-   * - 0x20C
+   * - 0x30C
      - ``ORDER_PRICE``
      - RO
      - Price of the order, 0 when not found
-   * - 0x210
+   * - 0x310
      - ``ORDER_QTY``
      - RO
      - Remaining quantity of the order, 0 when not found

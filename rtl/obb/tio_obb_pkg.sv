@@ -231,11 +231,11 @@ package tio_obb_pkg;
   localparam logic [APB_ADDR_W-1:0] REG_BOOK_INFO = 16'h0104;
   localparam logic [APB_ADDR_W-1:0] REG_BOOK_LEVEL_BASE = 16'h0140;
   localparam int unsigned BOOK_LEVEL_STRIDE = 16;
-  localparam logic [APB_ADDR_W-1:0] REG_ORDER_ID_LO = 16'h0200;
-  localparam logic [APB_ADDR_W-1:0] REG_ORDER_ID_HI = 16'h0204;
-  localparam logic [APB_ADDR_W-1:0] REG_ORDER_INFO = 16'h0208;
-  localparam logic [APB_ADDR_W-1:0] REG_ORDER_PRICE = 16'h020C;
-  localparam logic [APB_ADDR_W-1:0] REG_ORDER_QTY = 16'h0210;
+  localparam logic [APB_ADDR_W-1:0] REG_ORDER_ID_LO = 16'h0300;
+  localparam logic [APB_ADDR_W-1:0] REG_ORDER_ID_HI = 16'h0304;
+  localparam logic [APB_ADDR_W-1:0] REG_ORDER_INFO = 16'h0308;
+  localparam logic [APB_ADDR_W-1:0] REG_ORDER_PRICE = 16'h030C;
+  localparam logic [APB_ADDR_W-1:0] REG_ORDER_QTY = 16'h0310;
   localparam logic [APB_DATA_W-1:0] ID_VALUE = 32'h4F42_4201;
 
 endpackage
