@@ -3,6 +3,8 @@ rtl/ram/tio_ram_1rw.sv
 rtl/ram/tio_ram_1rw_tiles.sv
 rtl/obb/tio_obb_ingress.sv
 rtl/obb/tio_obb_orders.sv
+rtl/obb/tio_obb_levels_pkg.sv
+rtl/obb/tio_obb_row_update.sv
 rtl/obb/tio_obb_levels.sv
 rtl/obb/tio_obb_egress.sv
 rtl/obb/tio_obb_csr.sv
