@@ -2,6 +2,8 @@ rtl/obb/tio_obb_pkg.sv
 rtl/ram/tio_ram_1rw.sv
 rtl/ram/tio_ram_1rw_tiles.sv
 rtl/obb/tio_obb_ingress.sv
+rtl/obb/tio_obb_bank.sv
+rtl/obb/tio_obb_clear_list.sv
 rtl/obb/tio_obb_orders.sv
 rtl/obb/tio_obb_levels_pkg.sv
 rtl/obb/tio_obb_row_update.sv

@@ -1,0 +1,181 @@
+// One bucket bank of the order table. The bank is split into tiles of
+// TILE_DEPTH buckets, so that the sweep can clean one tile while a slot reads
+// or writes another. Every read returns its word one cycle later, with the
+// write of that cycle to the same bucket forwarded into it, because a read in
+// cycle S cannot see the write that lands in S+1.
+module tio_obb_bank
+  import tio_obb_pkg::*;
+#(
+  parameter  int unsigned BUCKETS     = NUM_BUCKETS,
+  parameter  int unsigned WIDTH       = 1056,
+  parameter  int unsigned INIT_DEPTH  = NUM_BUCKETS,
+  localparam int unsigned BUCKET_BITS = $clog2(BUCKETS),
+  localparam int unsigned INIT_ADDR_W = $clog2(INIT_DEPTH)
+) (
+  input logic i_clk,
+
+  // Memory sweep after reset
+  input logic                   i_init_valid,
+  input logic [INIT_ADDR_W-1:0] i_init_addr,
+
+  // Slot read in cycle S, word in S+1
+  input  logic                   i_read,
+  input  logic [BUCKET_BITS-1:0] i_read_bucket,
+  output logic [      WIDTH-1:0] o_read_data,
+
+  // Slot write-back
+  input logic                   i_write,
+  input logic [BUCKET_BITS-1:0] i_write_bucket,
+  input logic [      WIDTH-1:0] i_write_data,
+
+  // Sweep read and write-back
+  input  logic                   i_sweep_read,
+  input  logic [BUCKET_BITS-1:0] i_sweep_read_bucket,
+  output logic [      WIDTH-1:0] o_sweep_data,
+  input  logic                   i_sweep_write,
+  input  logic [BUCKET_BITS-1:0] i_sweep_write_bucket,
+  input  logic [      WIDTH-1:0] i_sweep_write_data
+);
+
+  localparam int unsigned TILES = BUCKETS / TILE_DEPTH;
+  localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
+  localparam int unsigned TILE_W = (TILES > 1) ? $clog2(TILES) : 1;
+
+  typedef logic [TILE_W-1:0] tile_t;
+  typedef logic [TILE_ADDR_W-1:0] tile_addr_t;
+
+  function automatic tile_t tile_of(input logic [BUCKET_BITS-1:0] bucket);
+    if (TILES > 1) begin
+      return tile_t'(bucket >> TILE_ADDR_W);
+    end
+    return '0;
+  endfunction
+
+  logic [TILES-1:0] ram_en;
+  logic [TILES-1:0] ram_we;
+  tile_addr_t [TILES-1:0] ram_addr;
+  logic [TILES-1:0][WIDTH-1:0] ram_wdata;
+  logic [TILES-1:0][WIDTH-1:0] ram_rdata;
+
+  logic init_hit;
+  logic [BUCKET_BITS-1:0] init_bucket;
+
+  logic [BUCKET_BITS-1:0] read_bucket_r;
+  logic [BUCKET_BITS-1:0] sweep_bucket_r;
+  logic [WIDTH-1:0] read_word;
+  logic [WIDTH-1:0] sweep_word;
+
+  // Tile ports
+  assign init_hit = i_init_valid && (32'(i_init_addr) < BUCKETS);
+  assign init_bucket = BUCKET_BITS'(i_init_addr);
+
+  always_comb begin
+    for (int tile = 0; tile < TILES; tile++) begin
+      ram_en[tile] = 1'b0;
+      ram_we[tile] = 1'b0;
+      ram_addr[tile] = tile_addr_t'(i_read_bucket);
+      ram_wdata[tile] = i_write_data;
+      if (init_hit && tile_of(init_bucket) == tile_t'(tile)) begin
+        ram_en[tile] = 1'b1;
+        ram_we[tile] = 1'b1;
+        ram_addr[tile] = tile_addr_t'(init_bucket);
+        ram_wdata[tile] = '0;
+      end else if (i_write && tile_of(i_write_bucket) == tile_t'(tile)) begin
+        ram_en[tile]   = 1'b1;
+        ram_we[tile]   = 1'b1;
+        ram_addr[tile] = tile_addr_t'(i_write_bucket);
+      end else if (i_sweep_write && tile_of(i_sweep_write_bucket) == tile_t'(tile)) begin
+        ram_en[tile] = 1'b1;
+        ram_we[tile] = 1'b1;
+        ram_addr[tile] = tile_addr_t'(i_sweep_write_bucket);
+        ram_wdata[tile] = i_sweep_write_data;
+      end else if (i_read && tile_of(i_read_bucket) == tile_t'(tile)) begin
+        ram_en[tile] = 1'b1;
+      end else if (i_sweep_read && tile_of(i_sweep_read_bucket) == tile_t'(tile)) begin
+        ram_en[tile]   = 1'b1;
+        ram_addr[tile] = tile_addr_t'(i_sweep_read_bucket);
+      end
+    end
+  end
+
+  tio_ram_1rw_tiles #(
+    .DEPTH     (BUCKETS),
+    .WIDTH     (WIDTH),
+    .TILE_DEPTH(TILE_DEPTH)
+  ) u_ram (
+    .i_clk  (i_clk),
+    .i_en   (ram_en),
+    .i_we   (ram_we),
+    .i_addr (ram_addr),
+    .i_wdata(ram_wdata),
+    .o_rdata(ram_rdata)
+  );
+
+  // Read words
+  always_ff @(posedge i_clk) begin
+    if (i_read) begin
+      read_bucket_r <= i_read_bucket;
+    end
+    if (i_sweep_read) begin
+      sweep_bucket_r <= i_sweep_read_bucket;
+    end
+  end
+
+  assign read_word  = ram_rdata[tile_of(read_bucket_r)];
+  assign sweep_word = ram_rdata[tile_of(sweep_bucket_r)];
+
+  // Forwarding from the write of this cycle
+  always_comb begin
+    o_read_data = read_word;
+    if (i_write && i_write_bucket == read_bucket_r) begin
+      o_read_data = i_write_data;
+    end else if (i_sweep_write && i_sweep_write_bucket == read_bucket_r) begin
+      o_read_data = i_sweep_write_data;
+    end
+  end
+
+  always_comb begin
+    o_sweep_data = sweep_word;
+    if (i_write && i_write_bucket == sweep_bucket_r) begin
+      o_sweep_data = i_write_data;
+    end else if (i_sweep_write && i_sweep_write_bucket == sweep_bucket_r) begin
+      o_sweep_data = i_sweep_write_data;
+    end
+  end
+
+  // Assertions
+  a_no_access_in_init :
+  assert property (@(posedge i_clk)
+    i_init_valid |-> !(i_read || i_write || i_sweep_read || i_sweep_write));
+  a_read_write_tiles :
+  assert property (@(posedge i_clk) i_read && i_write |-> tile_of(
+      i_read_bucket
+  ) != tile_of(
+      i_write_bucket
+  ));
+  a_sweep_read_tile_free :
+  assert property (@(posedge i_clk) i_sweep_read |-> !(i_read && tile_of(
+      i_read_bucket
+  ) == tile_of(
+      i_sweep_read_bucket
+  )) && !(i_write && tile_of(
+      i_write_bucket
+  ) == tile_of(
+      i_sweep_read_bucket
+  )) && !(i_sweep_write && tile_of(
+      i_sweep_write_bucket
+  ) == tile_of(
+      i_sweep_read_bucket
+  )));
+  a_sweep_write_tile_free :
+  assert property (@(posedge i_clk) i_sweep_write |-> !(i_read && tile_of(
+      i_read_bucket
+  ) == tile_of(
+      i_sweep_write_bucket
+  )) && !(i_write && tile_of(
+      i_write_bucket
+  ) == tile_of(
+      i_sweep_write_bucket
+  )));
+
+endmodule

@@ -1,0 +1,219 @@
+// Clear list and sweep position of the order table. A CLEAR steps its
+// instrument's epoch and puts the instrument here with the epochs that became
+// stale, and ways of a stale epoch count as dead. The sweep walks the bucket
+// pairs while the list is not empty, and an entry leaves once the sweep has
+// been round every pair after the entry's latest CLEAR.
+module tio_obb_clear_list
+  import tio_obb_pkg::*;
+#(
+  parameter  int unsigned BUCKETS     = NUM_BUCKETS,
+  localparam int unsigned BUCKET_BITS = $clog2(BUCKETS)
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_flush,
+
+  // CLEAR permission for the instrument at the head of the ingress
+  input  instr_t i_clear_instr,
+  input  logic   i_clear_busy,
+  output logic   o_clear_ok,
+
+  // CLEAR of i_update_instr, whose epoch was i_update_epoch
+  input logic   i_update,
+  input instr_t i_update_instr,
+  input epoch_t i_update_epoch,
+
+  // Entries, for the liveness of ways
+  output logic   [CLEAR_LIST_DEPTH-1:0]                   o_entry_valid,
+  output instr_t [CLEAR_LIST_DEPTH-1:0]                   o_entry_instr,
+  output logic   [CLEAR_LIST_DEPTH-1:0][(1<<EPOCH_W)-1:0] o_entry_stale,
+
+  // Sweep steps
+  input  logic                   i_slot_valid,
+  input  logic                   i_step,
+  output logic                   o_active,
+  output logic [BUCKET_BITS-1:0] o_position,
+  output logic                   o_sweep_req
+);
+
+  localparam int unsigned EPOCHS = 1 << EPOCH_W;
+  localparam int unsigned ENTRY_W = $clog2(CLEAR_LIST_DEPTH);
+  localparam int unsigned WAIT_SLOTS = 8;
+  localparam int unsigned WAIT_W = $clog2(WAIT_SLOTS + 1);
+
+  typedef logic [BUCKET_BITS-1:0] position_t;
+
+  typedef struct packed {
+    logic      valid;
+    instr_t    instr;
+    epoch_t    current;
+    epoch_t    oldest;
+    position_t position;
+  } entry_t;
+
+  entry_t    [CLEAR_LIST_DEPTH-1:0] entry_r;
+  entry_t    [CLEAR_LIST_DEPTH-1:0] entry_nxt;
+  position_t                        position_r;
+  position_t                        position_nxt;
+  logic                             step_r;
+  position_t                        step_position_r;
+  logic      [          WAIT_W-1:0] wait_r;
+  logic      [          WAIT_W-1:0] wait_nxt;
+  logic                             sweep_req_r;
+  logic                             sweep_req_nxt;
+
+  logic      [CLEAR_LIST_DEPTH-1:0] query_hit;
+  logic      [CLEAR_LIST_DEPTH-1:0] update_hit;
+  logic      [CLEAR_LIST_DEPTH-1:0] at_limit;
+  logic      [CLEAR_LIST_DEPTH-1:0] retire;
+  logic                             list_full;
+  logic      [         ENTRY_W-1:0] free_entry;
+  position_t                        next_after_step;
+
+  // Entry views
+  always_comb begin
+    for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
+      o_entry_valid[entry] = entry_r[entry].valid;
+      o_entry_instr[entry] = entry_r[entry].instr;
+      for (int epoch = 0; epoch < EPOCHS; epoch++) begin
+        o_entry_stale[entry][epoch] =
+            (EPOCH_W'(epoch) - entry_r[entry].oldest)
+            < (entry_r[entry].current - entry_r[entry].oldest);
+      end
+      at_limit[entry]   = entry_r[entry].current + 1'b1 == entry_r[entry].oldest;
+      query_hit[entry]  = entry_r[entry].valid && entry_r[entry].instr == i_clear_instr;
+      update_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_update_instr;
+    end
+  end
+
+  assign o_active = |o_entry_valid;
+  assign list_full = &o_entry_valid;
+  assign o_position = position_r;
+  assign o_sweep_req = sweep_req_r;
+
+  // CLEAR permission
+  assign o_clear_ok = !i_clear_busy && ((|query_hit) ? !(|(query_hit & at_limit)) : !list_full);
+
+  // Lowest free entry
+  always_comb begin
+    free_entry = '0;
+    for (int entry = CLEAR_LIST_DEPTH - 1; entry >= 0; entry--) begin
+      if (!entry_r[entry].valid) begin
+        free_entry = ENTRY_W'(entry);
+      end
+    end
+  end
+
+  // Retire after a full round. The step that read the pair just before an
+  // entry's position has cleaned the last pair of its round.
+  assign next_after_step = step_position_r + 1'b1;
+
+  always_comb begin
+    for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
+      retire[entry] = step_r && entry_r[entry].valid && entry_r[entry].position == next_after_step;
+    end
+  end
+
+  // List update
+  always_comb begin
+    entry_nxt = entry_r;
+    for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
+      if (retire[entry]) begin
+        entry_nxt[entry].valid = 1'b0;
+      end
+    end
+    if (i_update) begin
+      if (|update_hit) begin
+        for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
+          if (update_hit[entry]) begin
+            entry_nxt[entry].valid = 1'b1;
+            entry_nxt[entry].current = i_update_epoch + 1'b1;
+            entry_nxt[entry].position = position_r;
+          end
+        end
+      end else begin
+        entry_nxt[free_entry].valid = 1'b1;
+        entry_nxt[free_entry].instr = i_update_instr;
+        entry_nxt[free_entry].oldest = i_update_epoch;
+        entry_nxt[free_entry].current = i_update_epoch + 1'b1;
+        entry_nxt[free_entry].position = position_r;
+      end
+    end
+  end
+
+  // Sweep position and request
+  always_comb begin
+    position_nxt = position_r;
+    wait_nxt = wait_r;
+    sweep_req_nxt = sweep_req_r;
+    if (i_step) begin
+      position_nxt = position_r + 1'b1;
+      wait_nxt = '0;
+      sweep_req_nxt = 1'b0;
+    end else if (i_slot_valid && o_active) begin
+      if (wait_r < WAIT_W'(WAIT_SLOTS)) begin
+        wait_nxt = wait_r + 1'b1;
+      end
+      if (wait_r >= WAIT_W'(WAIT_SLOTS - 1)) begin
+        sweep_req_nxt = 1'b1;
+      end
+    end else if (!o_active) begin
+      wait_nxt = '0;
+      sweep_req_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
+        entry_r[entry] <= '0;
+      end
+      position_r <= '0;
+      step_r <= 1'b0;
+      step_position_r <= '0;
+      wait_r <= '0;
+      sweep_req_r <= 1'b0;
+    end else begin
+      entry_r <= entry_nxt;
+      position_r <= position_nxt;
+      step_r <= i_step;
+      step_position_r <= position_r;
+      wait_r <= wait_nxt;
+      sweep_req_r <= sweep_req_nxt;
+    end
+  end
+
+  // Assertions
+  for (genvar first = 0; first < CLEAR_LIST_DEPTH; first++) begin : g_unique
+    for (genvar second = first + 1; second < CLEAR_LIST_DEPTH; second++) begin : g_pair
+      a_one_entry_per_instr :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        !(entry_r[first].valid && entry_r[second].valid
+          && entry_r[first].instr == entry_r[second].instr));
+    end
+  end
+
+  for (genvar entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin : g_entry
+    a_stale_epochs_bounded :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      entry_r[entry].valid |-> entry_r[entry].current != entry_r[entry].oldest);
+  end
+
+  a_update_has_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_update |-> (|update_hit) || !list_full);
+  a_update_within_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_update |-> !(|(update_hit & at_limit)));
+  a_update_epoch_matches :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_update && (|update_hit) |->
+      (entry_r[ENTRY_W'($clog2(
+      update_hit
+  ))].current == i_update_epoch));
+  a_update_not_with_step_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_update && step_r));
+  a_step_in_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> i_slot_valid && o_active);
+
+endmodule
