@@ -27,6 +27,9 @@
 #define PUBLISH_CYCLES 64u
 #define CLEAR_EXTRA 64u
 #define CLEAR_ALL_EXTRA 96u
+#define CLEAR_HISTORY 64u
+#define CLEAR_LIST_DEPTH 16u
+#define CLEAR_EPOCHS 3u
 
 // Access times, setup cycle to completion
 #define APB_FASTEST 1u
@@ -124,6 +127,9 @@ static struct {
   uint64_t serial_end;
   int have_clear_all;
   uint64_t clear_all_message;
+  unsigned clears;
+  uint64_t clear_cycle[CLEAR_HISTORY];
+  uint16_t clear_instr[CLEAR_HISTORY];
 
   // Events
   queue_t queue;
@@ -274,8 +280,41 @@ static int clear_all_in_flight(uint64_t oldest)
   return m.have_clear_all && m.clear_all_message >= oldest;
 }
 
-static uint64_t message_cost(const obb_msg_t *msg, int malformed)
+// A CLEAR can only be held while the clear list is full or its instrument
+// already has three epochs on it. An entry leaves at most one round after
+// its latest CLEAR, and that CLEAR may itself have waited a round, so only
+// the CLEARs of the last two rounds count.
+static int clear_may_wait(uint64_t cycle, unsigned instr)
 {
+  uint64_t round = 32u * (uint64_t)m.buckets;
+  uint64_t window = 2u * round + 1024u;
+  uint8_t seen[OBB_MAX_INSTRUMENTS];
+  unsigned distinct = 0;
+  unsigned same = 0;
+  unsigned kept = m.clears < CLEAR_HISTORY ? m.clears : CLEAR_HISTORY;
+  unsigned recent = 0;
+
+  memset(seen, 0, sizeof(seen));
+  for (unsigned index = 0; index < kept; index++) {
+    unsigned slot = (m.clears - 1 - index) % CLEAR_HISTORY;
+    if (m.clear_cycle[slot] + window < cycle) {
+      break;
+    }
+    recent++;
+    same += m.clear_instr[slot] == instr;
+    if (!seen[m.clear_instr[slot]]) {
+      seen[m.clear_instr[slot]] = 1;
+      distinct++;
+    }
+  }
+  return recent == CLEAR_HISTORY || same >= CLEAR_EPOCHS ||
+         (distinct >= CLEAR_LIST_DEPTH && !seen[instr]);
+}
+
+static uint64_t message_cost(uint64_t cycle, const obb_msg_t *msg, int malformed)
+{
+  uint64_t cost;
+
   if (malformed) {
     return msg->last ? SLOT_CYCLES : 0u;
   }
@@ -285,7 +324,14 @@ static uint64_t message_cost(const obb_msg_t *msg, int malformed)
   case OBB_MSG_PUBLISH:
     return 2u * SLOT_CYCLES + PUBLISH_CYCLES;
   case OBB_MSG_CLEAR:
-    return SLOT_CYCLES + 32u * (uint64_t)m.buckets + CLEAR_EXTRA;
+    cost = SLOT_CYCLES + CLEAR_EXTRA;
+    if (clear_may_wait(cycle, msg->instr)) {
+      cost += 32u * (uint64_t)m.buckets;
+    }
+    m.clear_cycle[m.clears % CLEAR_HISTORY] = cycle;
+    m.clear_instr[m.clears % CLEAR_HISTORY] = (uint16_t)msg->instr;
+    m.clears++;
+    return cost;
   case OBB_MSG_CLEAR_ALL:
     return SLOT_CYCLES + m.init_depth + CLEAR_ALL_EXTRA;
   default:
@@ -324,6 +370,7 @@ static void model_init(unsigned instruments, unsigned buckets)
   m.done = 0;
   m.serial_end = 0;
   m.have_clear_all = 0;
+  m.clears = 0;
 
   m.queue.head = 0;
   m.queue.count = 0;
@@ -626,6 +673,7 @@ void tio_obb_model_message(uint64_t cycle, uint32_t w7, uint32_t w6, uint32_t w5
   obb_undo_t *undo;
   int bad;
   uint64_t start;
+  uint64_t cost;
 
   enter(cycle, "message");
   tio_obb_model_count_check();
@@ -672,9 +720,10 @@ void tio_obb_model_message(uint64_t cycle, uint32_t w7, uint32_t w6, uint32_t w5
   }
   packet_events(&msg, &events);
 
+  cost = message_cost(cycle, &msg, bad);
   start = m.serial_end > cycle + ENTRY_CYCLES ? m.serial_end : cycle + ENTRY_CYCLES;
-  m.serial_end = start + message_cost(&msg, bad);
-  m.total_cost += message_cost(&msg, bad);
+  m.serial_end = start + cost;
+  m.total_cost += cost;
   m.last_accept = cycle;
   m.messages++;
 
@@ -685,6 +734,9 @@ void tio_obb_model_message(uint64_t cycle, uint32_t w7, uint32_t w6, uint32_t w5
 
 // Events on the output
 
+// An event shows that every message before the one that released it has
+// left the pipeline, and the rest need at most their own costs from now.
+// Both bounds hold, so the tighter one is kept.
 static void note_progress(uint64_t cycle, uint64_t release)
 {
   uint64_t remaining = m.total_cost;
@@ -695,7 +747,7 @@ static void note_progress(uint64_t cycle, uint64_t release)
   if (m.messages - release < HISTORY) {
     remaining = m.total_cost - m.cost_before[ring(release)];
   }
-  if (cycle + remaining > m.serial_end) {
+  if (cycle + remaining < m.serial_end) {
     m.serial_end = cycle + remaining;
   }
 }
@@ -1130,12 +1182,16 @@ void tio_obb_model_apb_setup(uint64_t cycle, uint32_t write, uint32_t addr, uint
     return;
   }
 
-  // The copy may miss the newest messages accepted before this cycle.
+  // The copy may miss the newest messages accepted before this cycle, but
+  // not one that has already left the pipeline.
   first = m.messages;
   if (first > 0 && m.last_accept == cycle) {
     first--;
   }
   first = first > BUFFER_MISS ? first - BUFFER_MISS : 0;
+  if (first < m.setup_oldest) {
+    first = m.setup_oldest;
+  }
   if (m.messages - first >= UNDO_DEPTH) {
     first = m.messages - (UNDO_DEPTH - 1);
   }
