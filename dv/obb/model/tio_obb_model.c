@@ -22,7 +22,7 @@
 // ready. They only widen the ranges that counters, recovery reads and o_irq
 // are checked against, so they are generous.
 #define ENTRY_CYCLES 8u
-#define SLOT_CYCLES 4u
+#define SLOT_CYCLES 3u
 #define TAIL_CYCLES 40u
 #define PUBLISH_CYCLES 64u
 #define CLEAR_EXTRA 64u

@@ -591,6 +591,37 @@ static void case_registers(void)
   expect_clean();
 }
 
+static void case_in_flight(void)
+{
+  begin("reads while messages are in flight");
+  reset_block(SIZE, SIZE);
+  build(21);
+  settle();
+  write_reg(CTRL, 1, 0, 2);
+  now += 8;
+  add(22, BID, 1, 50, 5, 1);
+  read_reg(COUNTER(0), 0, 0);
+  read_reg(COUNTER(0), 1, 0);
+  delete_order(21, 99, 1);
+  tio_obb_model_irq(now++, 0);
+  read_reg(STATUS, 0, 0);
+  read_reg(RECOVERY, 0, 0);
+  tio_obb_model_irq(now++, 1);
+  read_reg(STATUS, 1u << 8, 0);
+  read_reg(RECOVERY, VALID | 21u, 0);
+  read_reg(RECOVERY, 0, 0);
+  settle();
+  tio_obb_model_irq(now++, 0);
+  read_reg(COUNTER(0), 1, 0);
+  read_reg(COUNTER(10), 1, 0);
+  expect_clean();
+
+  begin("count below the oldest message in flight");
+  add(22, BID, 2, 50, 5, 1);
+  read_reg(COUNTER(0), 0, 0);
+  expect_caught();
+}
+
 // Faults the model must report
 
 static void case_faults(void)
@@ -717,6 +748,236 @@ static void case_faults(void)
   expect_caught();
 }
 
+// Random traffic on unbuilt instruments, checked through the windows and
+// counters against books summed from a plain list of orders. Prices stay
+// within 30 ticks a side, so no order is ever deep.
+#define RANDOM_INSTRUMENTS 4u
+#define RANDOM_ORDERS 700u
+#define RANDOM_STEPS 30000u
+#define PRICE_SPAN 30u
+
+typedef struct {
+  uint64_t id;
+  unsigned instr;
+  unsigned side;
+  uint32_t price;
+  uint32_t qty;
+  unsigned bank;
+  unsigned bucket;
+  int live;
+} plain_order_t;
+
+static plain_order_t plain[RANDOM_ORDERS];
+static unsigned plain_count;
+static unsigned plain_buckets[2][SIZE];
+static uint32_t plain_counters[17];
+static uint64_t random_state = 0x2545F4914F6CDD1Dull;
+
+static uint32_t random_below(uint32_t limit)
+{
+  random_state ^= random_state << 13;
+  random_state ^= random_state >> 7;
+  random_state ^= random_state << 17;
+  return (uint32_t)(random_state % limit);
+}
+
+static plain_order_t *plain_find(uint64_t id)
+{
+  for (unsigned index = 0; index < plain_count; index++) {
+    if (plain[index].live && plain[index].id == id) {
+      return &plain[index];
+    }
+  }
+  return NULL;
+}
+
+static void plain_drop(plain_order_t *order)
+{
+  order->live = 0;
+  plain_buckets[order->bank][order->bucket]--;
+}
+
+static uint32_t base_price(unsigned side)
+{
+  return side == BID ? 1000u : 1100u;
+}
+
+static void check_plain_book(unsigned instr, unsigned side)
+{
+  uint32_t qty[PRICE_SPAN];
+  uint32_t count[PRICE_SPAN];
+  unsigned levels = 0;
+  unsigned k = 0;
+
+  memset(qty, 0, sizeof(qty));
+  memset(count, 0, sizeof(count));
+  for (unsigned index = 0; index < plain_count; index++) {
+    const plain_order_t *order = &plain[index];
+    if (order->live && order->instr == instr && order->side == side) {
+      unsigned offset = order->price - base_price(side);
+      levels += count[offset] == 0;
+      qty[offset] += order->qty;
+      count[offset]++;
+    }
+  }
+
+  select_book(instr, side);
+  read_reg(BOOK_INFO, UNBUILT | levels, 0);
+  for (unsigned step = 0; step < PRICE_SPAN && k < 16; step++) {
+    unsigned offset = side == BID ? PRICE_SPAN - 1 - step : step;
+    if (count[offset] == 0) {
+      continue;
+    }
+    read_reg(BOOK_PRICE(k), base_price(side) + offset, 0);
+    read_reg(BOOK_QTY(k), qty[offset], 0);
+    read_reg(BOOK_COUNT(k), count[offset], 0);
+    k++;
+  }
+  for (; k < 16; k++) {
+    read_reg(BOOK_PRICE(k), 0, 0);
+    read_reg(BOOK_QTY(k), 0, 0);
+  }
+}
+
+static void check_plain_order(uint64_t id)
+{
+  const plain_order_t *order = plain_find(id);
+
+  select_order(id);
+  if (order == NULL) {
+    read_reg(ORDER_INFO, 0, 0);
+    read_reg(ORDER_PRICE, 0, 0);
+    return;
+  }
+  read_reg(ORDER_INFO, VALID | (order->bank << 16) | (order->side << 12) | order->instr, 0);
+  read_reg(ORDER_PRICE, order->price, 0);
+  read_reg(ORDER_QTY, order->qty, 0);
+}
+
+static void random_message(void)
+{
+  unsigned choice = random_below(100);
+  unsigned instr = random_below(RANDOM_INSTRUMENTS);
+  plain_order_t *order = plain_count ? &plain[random_below(plain_count)] : NULL;
+  uint64_t id;
+
+  if (choice < 40 && plain_count < RANDOM_ORDERS) {
+    unsigned side = random_below(2);
+    uint32_t price = base_price(side) + random_below(PRICE_SPAN);
+    uint32_t qty = 1 + random_below(1000);
+    id = choice < 3 && order ? order->id : 0x100000u + plain_count;
+    add(instr, side, id, price, qty, random_below(2));
+    plain_counters[0]++;
+    if (plain_find(id)) {
+      plain_counters[8]++;
+      return;
+    }
+    unsigned bucket0 = tio_obb_model_bucket(0, id);
+    unsigned bucket1 = tio_obb_model_bucket(1, id);
+    unsigned bank = plain_buckets[1][bucket1] < plain_buckets[0][bucket0] ? 1u : 0u;
+    plain_order_t *added = &plain[plain_count++];
+    added->id = id;
+    added->instr = instr;
+    added->side = side;
+    added->price = price;
+    added->qty = qty;
+    added->bank = bank;
+    added->bucket = bank ? bucket1 : bucket0;
+    added->live = 1;
+    plain_buckets[bank][added->bucket]++;
+    return;
+  }
+  if (choice < 42) {
+    send(ADD, 0, instr, 0x900000u, 5, 0, random_below(2));
+    plain_counters[7]++;
+    return;
+  }
+  if (choice < 43) {
+    send(CLEAR, 0, instr, 0, 0, 0, 1);
+    plain_counters[4]++;
+    for (unsigned index = 0; index < plain_count; index++) {
+      if (plain[index].live && plain[index].instr == instr) {
+        plain_drop(&plain[index]);
+      }
+    }
+    return;
+  }
+  if (order == NULL) {
+    return;
+  }
+
+  // Mostly live orders under their own instrument, sometimes not. An id
+  // can come back after its order died, so it is looked up again.
+  id = order->id;
+  if (!order->live && plain_find(id)) {
+    order = plain_find(id);
+  }
+  if (order->live && random_below(10) != 0) {
+    instr = order->instr;
+  }
+  if (!(order->live && order->instr == instr)) {
+    order = NULL;
+  }
+  if (choice < 63) {
+    uint32_t price = random_below(3) == 0 && order ? order->price
+                                                     : base_price(order ? order->side : 0) +
+                                                           random_below(PRICE_SPAN);
+    uint32_t qty = 1 + random_below(1000);
+    modify(instr, id, price, qty, random_below(2));
+    plain_counters[1]++;
+    if (order) {
+      order->price = price;
+      order->qty = qty;
+    }
+  } else if (choice < 85) {
+    uint32_t qty = 1 + random_below(order ? order->qty + 5 : 50);
+    reduce(instr, id, qty, random_below(2));
+    plain_counters[2]++;
+    if (order && qty >= order->qty) {
+      plain_counters[11] += qty > order->qty;
+      plain_drop(order);
+    } else if (order) {
+      order->qty -= qty;
+    }
+  } else {
+    delete_order(instr, id, random_below(2));
+    plain_counters[3]++;
+    if (order) {
+      plain_drop(order);
+    }
+  }
+  if (order == NULL) {
+    plain_counters[10]++;
+  }
+}
+
+static void case_random_books(void)
+{
+  begin("random traffic against plain books");
+  reset_block(SIZE, SIZE);
+  for (unsigned step = 1; step <= RANDOM_STEPS; step++) {
+    random_message();
+    if (step % 500 == 0) {
+      // A window written right after a message may hold the newest state.
+      check_plain_book(random_below(RANDOM_INSTRUMENTS), random_below(2));
+      settle();
+      for (unsigned instr = 0; instr < RANDOM_INSTRUMENTS; instr++) {
+        check_plain_book(instr, BID);
+        check_plain_book(instr, ASK);
+      }
+      for (unsigned count = 0; count < 8 && plain_count; count++) {
+        check_plain_order(plain[random_below(plain_count)].id);
+      }
+      for (unsigned counter = 0; counter < 13; counter++) {
+        read_reg(COUNTER(counter), plain_counters[counter], 0);
+      }
+      read_reg(COUNTER(16), 0, 0);
+    }
+  }
+  expect_value("events owed", tio_obb_model_events_owed(), 0);
+  expect_clean();
+}
+
 int main(void)
 {
   case_bucket_example();
@@ -726,6 +987,8 @@ int main(void)
   case_deep_and_exhaustion();
   case_recovery_overflow();
   case_registers();
+  case_random_books();
+  case_in_flight();
   case_faults();
 
   printf("%u cases, %u failures, %u model checks\n", cases, failures, tio_obb_model_checks());
