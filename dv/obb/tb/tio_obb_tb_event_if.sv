@@ -1,0 +1,15 @@
+// Level event stream out of the builder
+interface tio_obb_tb_event_if
+  import tio_obb_pkg::*;
+(
+  input logic i_clk
+);
+  timeunit 1ps;
+  timeprecision 1ps;
+
+  logic                 tvalid;
+  logic                 tready;
+  logic [M_TDATA_W-1:0] tdata;
+  logic                 tlast;
+
+endinterface
