@@ -88,7 +88,13 @@ module tio_obb
   logic                          event_count;
   logic [      NUM_COUNTERS-1:0] count;
 
-  assign count = {event_count, level_count, order_count, msg_count};
+  always_comb begin
+    count = '0;
+    count[CNT_ADD+:NUM_MSG_COUNTERS] = msg_count;
+    count[CNT_DUPLICATE+:NUM_ORDER_COUNTERS] = order_count;
+    count[CNT_NO_LEVEL+:NUM_LEVEL_COUNTERS] = level_count;
+    count[CNT_EVENTS] = event_count;
+  end
 
   tio_obb_ingress #(
     .INSTRUMENTS(INSTRUMENTS),

@@ -7,7 +7,6 @@ package tio_obb_pkg;
   localparam int unsigned NUM_INSTR = 4096;
   localparam int unsigned INSTR_W = 12;
   localparam int unsigned NUM_BUCKETS = 4096;
-  localparam int unsigned BUCKET_W = 12;
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned NUM_WAYS = 8;
   localparam int unsigned WAY_W = 3;
@@ -31,7 +30,6 @@ package tio_obb_pkg;
 
   // Level book
   localparam int unsigned NUM_ROW_LEVELS = 32;
-  localparam int unsigned RANK_W = 5;
   localparam int unsigned NUM_EVENT_LEVELS = 16;
   localparam int unsigned LEVEL_W = 4;
   localparam int unsigned COUNT_W = 17;
