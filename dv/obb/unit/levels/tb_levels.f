@@ -1,0 +1,8 @@
+--timescale 1ps/1ps
+rtl/obb/tio_obb_pkg.sv
+rtl/obb/tio_obb_levels_pkg.sv
+-f rtl/ram/models.f
+rtl/ram/tio_ram_1rw_tiles.sv
+rtl/obb/tio_obb_row_update.sv
+rtl/obb/tio_obb_levels.sv
+dv/obb/unit/levels/tb_levels.sv
