@@ -34,7 +34,7 @@ module tio_obb_levels
   localparam int unsigned HEADER_W = $bits(book_header_t);
 
   // Memories that are deep enough take tiles of 2,048 words, so that the side
-  // rows sit on 268 macros (2048x39) instead of 2,464 with tiles of 256
+  // rows sit on 268 macros (2048x39) instead of 2,592 with tiles of 256
   // words, for about the same area.
   localparam int unsigned LARGE_TILE_DEPTH = 2048;
   localparam int unsigned ROW_DEPTH = NUM_SIDES * INSTRUMENTS;

@@ -1,0 +1,357 @@
+Level book
+==========
+
+The level book (``tio_obb_levels``) keeps the price levels of every
+instrument side and the instrument state, and turns each level operation from
+the order table into at most one level event. It takes one operation every
+two cycles and hands the egress one result exactly three cycles after every
+operation other than ``OP_MAINT``. The rules it implements are in the
+Tioga-OBB interface specification, sections Level book and Instrument state,
+and the slot schedule is in the Tioga-OBB design, section Slot schedule. This
+page explains how the unit is built so that a new colleague can change it.
+
+The unit is three files. ``tio_obb_levels_pkg`` holds the row and header
+types, ``tio_obb_row_update`` is the apply stage of one level operation on
+one side row, and ``tio_obb_levels`` holds the memories, the forwarding, the
+rank compares, the instrument state, the results, the recovery posts and the
+book window.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 18 52
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_op_valid``, ``i_op``
+     - in
+     - ``op_t``
+     - One level operation, at most every second cycle (cycle L)
+   * - ``i_init_valid``, ``i_init_addr``
+     - in
+     - ``INIT_DEPTH`` words
+     - Memory sweep. Addresses of ``INSTRUMENTS`` or more are ignored.
+   * - ``o_res_valid``, ``o_res``
+     - out
+     - ``result_t``
+     - Result at L+3 for every operation but ``OP_MAINT``
+   * - ``o_book_done``
+     - out
+     - 1
+     - Pulse at L+3 of an ``OP_MAINT`` with ``book`` set
+   * - ``i_book_word``, ``o_book_rdata``
+     - in, out
+     - 6, 32
+     - Book window word, read from the copy in the same cycle
+   * - ``o_post_valid``, ``o_post_instr``
+     - out
+     - 1, ``instr_t``
+     - Recovery post at L+3, only with ``i_post_room`` high
+   * - ``i_post_room``
+     - in
+     - 1
+     - The recovery FIFO can take a post in this cycle
+   * - ``o_count``
+     - out
+     - 4
+     - Pulses of ``NO_LEVEL``, ``OVERFLOW``, ``EXHAUSTED`` and
+       ``RECOVERY_OVERFLOW``, in that order, at L+3
+
+The parameters are ``INSTRUMENTS`` and ``INIT_DEPTH``, as the top level sets
+them.
+
+Memories
+--------
+
+A side row holds 32 levels, best first. Level k sits in bits 81k+80 to 81k of
+the 2,592-bit word, and each level is a price (32 bits), an aggregate
+quantity (32 bits) and an order count (17 bits), in that order from the top.
+Only levels below N are defined. The sweep writes headers only, and a row
+beyond N may hold anything, so every use of a row (rank, publish, book copy)
+masks the levels at N and above.
+
+The header of an instrument is one 49-bit word:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 48
+     - unbuilt
+   * - 47
+     - marked
+   * - 46
+     - posted
+   * - 45:40, 39:23
+     - N and D of the ask side
+   * - 22:17, 16:0
+     - N and D of the bid side
+
+Both memories are ``tio_ram_1rw_tiles``. The rows are addressed by
+instrument and side, with the side as the lowest bit. Where a memory is 2,048
+words or deeper we use tiles of 2,048 words, which the wrapper builds from the
+2048x39 macro. At the default size the rows then take 268 macros instead of
+2,592 of the 256x32 kind with 256-word tiles, for about the same area, and
+the headers take four. Every tile gets the same address and data, only the
+addressed tile is enabled, and the read data is picked by the tile select of
+the read.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Stage
+     - Work
+   * - L
+     - read
+     - Row and header are read at the operation's instrument and side. The
+       operation is compared with the one in the apply stage for forwarding.
+   * - L+1
+     - forward and rank
+     - Row and header are taken from the memory or from the write of the
+       operation before. 32 compares give the better and equal masks.
+   * - L+2
+     - apply
+     - The row update picks the case of the level table, shifts or updates
+       the row and forms the event. The instrument state, exhaustion and the
+       post try are worked out here.
+   * - L+3
+     - write and result
+     - Row and header are written back, and result, post and counter pulses
+       leave from registers.
+
+Reads of the next operation come at L+2 and writes at L+3, so with operations
+an even number of cycles apart the one port of each memory never sees a read
+and a write in one cycle. The read data has to be captured at L+1, because
+the write of the operation before makes the macro's read data unknown from
+L+2 on. The unit holds two row registers: the forwarded row of the apply
+stage and the written row in the row update. Each stays put for two cycles,
+because operations come at most every second cycle.
+
+Forwarding
+~~~~~~~~~~
+
+The operation before writes in this operation's L+1, so its read at L misses
+that write. At L we compare the instrument and side with the operation in the
+apply stage and register the outcome. At L+1 the row comes from the written
+row register when the operation before was an ``OP_LEVEL`` of the same row,
+and the header comes from the header being written when the operation before
+was of the same instrument. An ``OP_LEVEL`` always writes its row, even when
+nothing changed, so that the forwarding test does not wait for the apply
+stage. ``OP_NONE``, ``OP_LEVEL``, ``OP_MARK``, ``OP_CLEAR`` and
+``OP_PUBLISH`` write the header. The operation two before has written by L
+and is seen in the memory.
+
+Rank
+----
+
+For a price p the bid compare of level i is ``price > p`` and the ask compare
+is ``price < p``, both masked to i < N. Because the stored prices are
+strictly ordered, the better mask is a run of ones from level 0, and the rank
+k is where the run ends (0 to 32). The equal mask has at most one bit, at k,
+and the level exists when it is set. For example, a bid row 101, 100, 98 with
+N = 3 and p = 99 gives the better mask 011, k = 2 and no level, so an add
+inserts at level 2.
+
+Level table
+-----------
+
+The row update takes the counts delta as the kind of operation: +1 adds, -1
+removes, 0 changes. The quantity of level k is taken with the equal mask,
+``qty_delta`` is added with two extra bits, and the sum is held at 0 or
+2^32 - 1, which raises ``OVERFLOW``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 30 24 20
+
+   * - Case
+     - Condition
+     - Row, N and D
+     - Event
+   * - add to a level
+     - exists
+     - level k quantity and count grow
+     - update k, new quantity
+   * - insert
+     - add, no level, k < N
+     - levels k.. move down, level k = (p, a, 1). N + 1, or at N = 32 the old
+       level 31 falls out and its count goes to D
+     - insert k, a
+   * - append
+     - add, no level, k = N < 32, D = 0
+     - level N = (p, a, 1), N + 1
+     - insert k, a
+   * - deep add
+     - add, no level, otherwise
+     - D + 1
+     - none
+   * - remove from a level
+     - remove, exists, count above 1
+     - level k quantity shrinks, count - 1
+     - update k, new quantity
+   * - delete
+     - remove, exists, count 1
+     - levels k+1.. move up, N - 1
+     - delete k, level 16's quantity if N > 16, else 0
+   * - deep remove
+     - remove, no level, k = N, D > 0
+     - D - 1
+     - none
+   * - change
+     - change, exists
+     - level k quantity changes
+     - update k, new quantity
+   * - deep change
+     - change, no level, k = N, D > 0
+     - nothing
+     - none
+   * - no level
+     - remove or change, any other case
+     - nothing, ``NO_LEVEL``
+     - none
+
+An event is made only for k < 16, and its quantity is held at 2^20 - 1. The
+delete reports level 16 of the old row because that level moves up into
+level 15. A remove that empties its level still counts ``OVERFLOW`` when the
+quantity would go below zero, because the stored quantity was wrong.
+
+Insert and append use the same row selects: level k takes the new level and
+every level after k takes the one before it, which for an append only moves
+undefined levels. The new row is
+
+* level i < k kept,
+* level k new (insert, append) or updated (add, remove, change),
+* level i > k from level i - 1 (insert, append), or
+* level i >= k from level i + 1 (delete, with zero into level 31).
+
+Instrument state
+----------------
+
+An instrument is marked by ``NO_LEVEL``, ``OVERFLOW``, exhaustion and
+``OP_MARK``, but only when it is not unbuilt. The mark takes effect in the
+same slot, so the event of that slot already leaves with opcode resync. An
+unbuilt instrument makes no event and is neither marked nor posted, while its
+errors are still counted. ``OP_CLEAR`` writes the header with N = D = 0 on
+both sides, unbuilt set and marked and posted clear. Its rows are not
+touched. ``OP_PUBLISH`` clears unbuilt in both of its slots, which is the
+same as clearing it in the first.
+
+Exhaustion and turn
+~~~~~~~~~~~~~~~~~~~
+
+Exhaustion is judged once per message, at the slot with ``op_last``, on that
+slot's side after its operation: D > 0 and N < 16. The slot is judged when
+it is an ``OP_LEVEL``, or an ``OP_NONE`` whose slot before was an
+``OP_LEVEL`` without ``op_last``. The second form is the MOVE slot of a
+MODIFY that kept its price. We remember that first slot in one flag, which
+every message slot sets or clears and maintenance slots leave alone. An
+exhausted side counts ``EXHAUSTED`` and marks the instrument, and the result
+then has ``turn`` set, so that the egress turns the event it holds from the
+same message into resync. For a single-slot message the egress holds no such
+event, and ``turn`` changes nothing.
+
+For example, take a bid side with levels 100, 99, 98, 97, 95 down to 84
+(N = 16) and one deep order. A MODIFY moves the only order at 97 to 96. The
+MODIFY slot deletes level 3 (N = 15, event delete 3 with quantity 0) and is
+not judged. The MOVE slot inserts 96 at level 3 (N = 16) and is judged, so
+the side is not exhausted. Had the order moved to 50, the MOVE slot would
+have made a deep add with N = 15 and D = 2, the side would be exhausted, and
+the MOVE's result would carry ``turn`` for the held delete.
+
+Posts
+~~~~~
+
+Every ``OP_NONE``, ``OP_LEVEL``, ``OP_MARK`` and ``OP_PUBLISH`` slot of an
+instrument that is marked (after the slot's own marking) and not posted tries
+a post. The try is registered at L+2, and at L+3 it becomes ``o_post_valid``
+when ``i_post_room`` is high and a ``RECOVERY_OVERFLOW`` pulse when it is
+low. The posted bit of the header written in that cycle takes the outcome, and
+so does the header forwarded to the next operation.
+
+Results
+-------
+
+Every result copies ``last``, ``op_last`` and ``seq`` from its operation.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Result
+   * - ``OP_LEVEL``
+     - ``event_valid`` when the case makes an event and the instrument is
+       built. The opcode is resync when the instrument is marked.
+   * - ``OP_NONE``, ``OP_MARK``
+     - No event. ``turn`` may be set on an ``OP_NONE``.
+   * - ``OP_PUBLISH``
+     - ``publish`` set and ``event_valid`` clear. ``publish_qty`` holds
+       levels 0 to 15 of the slot's side held at 2^20 - 1, 0 at N and above.
+       ``event_data`` carries the instrument, the side and opcode resync.
+   * - ``OP_CLEAR``, ``OP_CLOSE``
+     - No event. ``OP_CLOSE`` touches no memory.
+
+``event_data.instr`` and ``event_data.side`` are set on every result, and
+``level`` and ``qty`` are zero when there is no event.
+
+Book window
+-----------
+
+An ``OP_MAINT`` with ``book`` set reads the row and header like any other
+operation and, at L+2, copies levels 0 to 15 (zero at N and above), N, D and
+the three state bits into the copy registers. These are reset to zero and
+keep their value until the next copy. ``o_book_done`` pulses at L+3.
+``o_book_rdata`` is word ``i_book_word`` of the copy, decoded from the
+registers without a clock: word 0 is ``BOOK_INFO`` as the register table of
+the specification lays it out, and words 1 + 3k, 2 + 3k and 3 + 3k are the
+price, quantity and count of level k. Other words read 0.
+
+Verification
+------------
+
+The unit testbench (``tb_levels``) drives operations at the full rate into
+the unit with 4,096 instruments and a sweep of 8,192 words, and checks every
+output in every cycle against a reference book written from the level table.
+The reference keeps each side as a list of levels and counts the rank by
+walking it. Directed cases come first: every case of the level table on both
+sides, held quantities at both limits, a full row with level 31 falling out
+with three orders, deep orders, the MODIFY example above both ways, an
+unbuilt instrument, and posts that find no room and succeed later. Random
+traffic then follows order-table rules (ADD, MODIFY, REDUCE, DELETE on a
+list of live orders) with raw level operations, errors, CLEAR, PUBLISH,
+CLOSE, book copies, idle slots, sweeps and one reset. The test fails unless
+each case has been seen a minimum number of times.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Seed
+     - Messages
+   * - ``levels_unit``
+     - 1
+     - 30,000
+   * - ``levels_unit_2``
+     - 7
+     - 30,000
+   * - ``levels_unit_long``
+     - 3
+     - 200,000
+   * - ``levels_unit_random_init``
+     - 4
+     - 30,000, with the unit's state random at the start
+
+Synthesis of the unit alone at the slow corner gave 35,822 cells, 7,367 of
+them registers, and 272 macros (912,249 um2 of the 917,504 um2 in all). The
+estimate met the 2,560 ps clock with 41 ps to spare, on the path from the
+equal mask through the quantity adder and the hold at the limits into the
+row register. Synthesis built that adder for area, and it reported about
+1,200 ps to spare if the adder were built for speed.
