@@ -75,6 +75,8 @@ module tio_obb_egress
   item_t held;
   item_t push_entry;
 
+  // Only an event of the message still in progress can be turned. The flag
+  // drops with the message's last result even when the event stays held.
   assign turn_held = i_res_valid && i_res.turn && hold_valid_r && hold_open_r;
   assign release_hold = hold_valid_r && (hold_r.last || new_item || close_only);
   assign direct = new_item && i_res.last && !hold_valid_r;
@@ -102,9 +104,13 @@ module tio_obb_egress
     end else if (take_new) begin
       hold_valid_r <= 1'b1;
       hold_open_r  <= !i_res.op_last;
-    end else if (release_hold) begin
-      hold_valid_r <= 1'b0;
-      hold_open_r  <= 1'b0;
+    end else begin
+      if (release_hold) begin
+        hold_valid_r <= 1'b0;
+      end
+      if (release_hold || (i_res_valid && i_res.op_last)) begin
+        hold_open_r <= 1'b0;
+      end
     end
   end
 
