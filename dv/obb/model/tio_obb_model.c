@@ -1300,9 +1300,14 @@ void tio_obb_model_final(uint64_t cycle, uint32_t drained)
     format_event(text, sizeof(text), expected, item->last);
     tio_obb_model_fail(cycle, "%zu events never left, the first is %s", m.queue.count, text);
   }
-  printf("MODEL: %u checks, %u errors, %llu messages and %llu events since reset, %u live orders%s\n",
+  printf("MODEL: %u checks, %u errors, %llu messages and %llu events since reset, %zu events owed, %u live orders%s\n",
          check_count, error_count, (unsigned long long)m.messages, (unsigned long long)m.beats,
-         m.store->live, m.have_held ? ", one event held in an open packet" : "");
+         m.queue.count, m.store->live, m.have_held ? ", one event held in an open packet" : "");
+  if (m.messages > 0 || m.beats > 0) {
+    printf("MODEL: last message in cycle %llu, last event in cycle %llu\n",
+           (unsigned long long)m.last_accept,
+           (unsigned long long)(m.beats ? m.beat_cycle[(m.beats - 1) % BEAT_HISTORY] : 0u));
+  }
   fflush(stdout);
 }
 
