@@ -7,8 +7,7 @@ the order table into at most one level event. It takes one operation every
 two cycles and hands the egress one result exactly three cycles after every
 operation other than ``OP_MAINT``. The rules it implements are in the
 Tioga-OBB interface specification, sections Level book and Instrument state,
-and the slot schedule is in the Tioga-OBB design, section Slot schedule. This
-page explains how the unit is built so that a new colleague can change it.
+and the slot schedule is in the Tioga-OBB design, section Slot schedule.
 
 The unit is three files. ``tio_obb_levels_pkg`` holds the row and header
 types, ``tio_obb_row_update`` is the apply stage of one level operation on
@@ -353,5 +352,7 @@ Synthesis of the unit alone at the slow corner gave 35,822 cells, 7,367 of
 them registers, and 272 macros (912,249 um2 of the 917,504 um2 in all). The
 estimate met the 2,560 ps clock with 41 ps to spare, on the path from the
 equal mask through the quantity adder and the hold at the limits into the
-row register. Synthesis built that adder for area, and it reported about
-1,200 ps to spare if the adder were built for speed.
+row register. Synthesis traded the spare time for area (the quantity adder is
+a ripple chain) and estimated about 1,200 ps to spare for a build for speed.
+The equivalence checker found the synthesized netlist equal to the RTL, with
+the macros compared at their pins.
