@@ -407,7 +407,9 @@ these stalls:
   every 16 slots. Under random traffic a round takes about 2 to 3 x
   ``BUCKETS`` cycles. A CLEAR is therefore held at most 32 x ``BUCKETS``
   cycles.
-* A PUBLISH waits until the previous PUBLISH's 32 events have left.
+* A PUBLISH waits until the previous PUBLISH's 32 events have left the
+  publish serializer. The last of them can still be held as the newest event
+  of an open packet.
 * When the output stalls, the block stops starting slots once its output
   buffer cannot take the events of every slot in flight, and the input
   stops soon after. No event is lost.
