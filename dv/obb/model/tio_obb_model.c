@@ -66,7 +66,6 @@ enum window_kind { WINDOW_NONE, WINDOW_BOOK, WINDOW_ORDER };
 typedef struct {
   obb_event_t event;
   uint64_t seq;
-  uint64_t message;
   uint64_t release;
   uint8_t last;
 } expect_t;
@@ -228,10 +227,8 @@ static void candidates_add(candidates_t *list, const uint32_t *words)
           0) {
     return;
   }
-  if (list->count * list->width + list->width > list->capacity) {
-    while (list->count * list->width + list->width > list->capacity) {
-      list->words = (uint32_t *)grow(list->words, &list->capacity, sizeof(uint32_t));
-    }
+  while (list->count * list->width + list->width > list->capacity) {
+    list->words = (uint32_t *)grow(list->words, &list->capacity, sizeof(uint32_t));
   }
   memcpy(&list->words[list->count * list->width], words, list->width * sizeof(uint32_t));
   list->count++;
@@ -515,7 +512,6 @@ static void packet_events(const obb_msg_t *msg, const obb_events_t *events)
     }
     m.held.event = events->event[index];
     m.held.seq = msg->seq;
-    m.held.message = m.messages;
     m.held.last = 0;
     m.have_held = 1;
   }
