@@ -13,6 +13,7 @@ module tio_obb_bank
   localparam int unsigned INIT_ADDR_W = $clog2(INIT_DEPTH)
 ) (
   input logic i_clk,
+  input logic i_rst_n,
 
   // Memory sweep after reset
   input logic                   i_init_valid,
@@ -144,38 +145,36 @@ module tio_obb_bank
   end
 
   // Assertions
+  tile_t read_tile;
+  tile_t write_tile;
+  tile_t sweep_read_tile;
+  tile_t sweep_write_tile;
+
+  assign read_tile = tile_of(i_read_bucket);
+  assign write_tile = tile_of(i_write_bucket);
+  assign sweep_read_tile = tile_of(i_sweep_read_bucket);
+  assign sweep_write_tile = tile_of(i_sweep_write_bucket);
+
   a_no_access_in_init :
-  assert property (@(posedge i_clk)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_init_valid |-> !(i_read || i_write || i_sweep_read || i_sweep_write));
   a_read_write_tiles :
-  assert property (@(posedge i_clk) i_read && i_write |-> tile_of(
-      i_read_bucket
-  ) != tile_of(
-      i_write_bucket
-  ));
-  a_sweep_read_tile_free :
-  assert property (@(posedge i_clk) i_sweep_read |-> !(i_read && tile_of(
-      i_read_bucket
-  ) == tile_of(
-      i_sweep_read_bucket
-  )) && !(i_write && tile_of(
-      i_write_bucket
-  ) == tile_of(
-      i_sweep_read_bucket
-  )) && !(i_sweep_write && tile_of(
-      i_sweep_write_bucket
-  ) == tile_of(
-      i_sweep_read_bucket
-  )));
-  a_sweep_write_tile_free :
-  assert property (@(posedge i_clk) i_sweep_write |-> !(i_read && tile_of(
-      i_read_bucket
-  ) == tile_of(
-      i_sweep_write_bucket
-  )) && !(i_write && tile_of(
-      i_write_bucket
-  ) == tile_of(
-      i_sweep_write_bucket
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_read && i_write |-> read_tile != write_tile);
+  a_sweep_read_not_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sweep_read && i_read |-> sweep_read_tile != read_tile);
+  a_sweep_read_not_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sweep_read && i_write |-> sweep_read_tile != write_tile);
+  a_sweep_read_not_on_sweep_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sweep_read && i_sweep_write |-> sweep_read_tile != sweep_write_tile);
+  a_sweep_write_not_on_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sweep_write && i_read |-> sweep_write_tile != read_tile);
+  a_sweep_write_not_on_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_sweep_write && i_write |-> sweep_write_tile != write_tile);
 
 endmodule

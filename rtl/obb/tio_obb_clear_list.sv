@@ -42,6 +42,7 @@ module tio_obb_clear_list
   localparam int unsigned WAIT_W = $clog2(WAIT_SLOTS + 1);
 
   typedef logic [BUCKET_BITS-1:0] position_t;
+  typedef logic [EPOCHS-1:0] epoch_mask_t;
 
   typedef struct packed {
     logic      valid;
@@ -51,24 +52,25 @@ module tio_obb_clear_list
     position_t position;
   } entry_t;
 
-  entry_t    [CLEAR_LIST_DEPTH-1:0] entry_r;
-  entry_t    [CLEAR_LIST_DEPTH-1:0] entry_nxt;
-  position_t                        position_r;
-  position_t                        position_nxt;
-  logic                             step_r;
-  position_t                        step_position_r;
-  logic      [          WAIT_W-1:0] wait_r;
-  logic      [          WAIT_W-1:0] wait_nxt;
-  logic                             sweep_req_r;
-  logic                             sweep_req_nxt;
+  entry_t      [CLEAR_LIST_DEPTH-1:0] entry_r;
+  entry_t      [CLEAR_LIST_DEPTH-1:0] entry_nxt;
+  position_t                          position_r;
+  position_t                          position_nxt;
+  logic                               step_r;
+  position_t                          step_position_r;
+  logic        [          WAIT_W-1:0] wait_r;
+  logic        [          WAIT_W-1:0] wait_nxt;
+  logic                               sweep_req_r;
+  logic                               sweep_req_nxt;
 
-  logic      [CLEAR_LIST_DEPTH-1:0] query_hit;
-  logic      [CLEAR_LIST_DEPTH-1:0] update_hit;
-  logic      [CLEAR_LIST_DEPTH-1:0] at_limit;
-  logic      [CLEAR_LIST_DEPTH-1:0] retire;
-  logic                             list_full;
-  logic      [         ENTRY_W-1:0] free_entry;
-  position_t                        next_after_step;
+  logic        [CLEAR_LIST_DEPTH-1:0] query_hit;
+  logic        [CLEAR_LIST_DEPTH-1:0] update_hit;
+  logic        [CLEAR_LIST_DEPTH-1:0] at_limit;
+  logic        [CLEAR_LIST_DEPTH-1:0] retire;
+  logic                               list_full;
+  logic        [         ENTRY_W-1:0] free_entry;
+  position_t                          next_after_step;
+  epoch_mask_t                        update_current;
 
   // Entry views
   always_comb begin
@@ -183,6 +185,16 @@ module tio_obb_clear_list
     end
   end
 
+  // Current epoch of the entry that a CLEAR updates, for the assertions
+  always_comb begin
+    update_current = '0;
+    for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
+      if (update_hit[entry]) begin
+        update_current |= epoch_mask_t'(1) << entry_r[entry].current;
+      end
+    end
+  end
+
   // Assertions
   for (genvar first = 0; first < CLEAR_LIST_DEPTH; first++) begin : g_unique
     for (genvar second = first + 1; second < CLEAR_LIST_DEPTH; second++) begin : g_pair
@@ -207,10 +219,7 @@ module tio_obb_clear_list
     i_update |-> !(|(update_hit & at_limit)));
   a_update_epoch_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_update && (|update_hit) |->
-      (entry_r[ENTRY_W'($clog2(
-      update_hit
-  ))].current == i_update_epoch));
+    i_update |-> update_current == '0 || update_current == (epoch_mask_t'(1) << i_update_epoch));
   a_update_not_with_step_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_update && step_r));
   a_step_in_slot :

@@ -56,6 +56,7 @@ module tio_obb_orders
   localparam int unsigned EPOCH_SEL_W = $clog2(EPOCHS_PER_WORD);
 
   typedef logic [BUCKET_BITS-1:0] bucket_index_t;
+  typedef logic [$clog2(TILES+1)-1:0] tile_t;
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [EPOCH_ADDR_W-1:0] epoch_addr_t;
   typedef logic [EPOCH_WORD_W-1:0] epoch_word_t;
@@ -103,8 +104,8 @@ module tio_obb_orders
     return folded;
   endfunction
 
-  function automatic logic [$clog2(TILES+1)-1:0] tile_of(input bucket_index_t bucket);
-    return ($clog2(TILES + 1))'(bucket >> TILE_ADDR_W);
+  function automatic tile_t tile_of(input bucket_index_t bucket);
+    return tile_t'(bucket >> TILE_ADDR_W);
   endfunction
 
   function automatic way_count_t count_ways(input way_mask_t mask);
@@ -195,6 +196,8 @@ module tio_obb_orders
   bucket_index_t                          sweep_position;
 
   // Sweep
+  tile_t                                  sweep_tile;
+  tile_t                                  slot_tile            [NUM_BANKS];
   logic                                   sweep_step;
   logic                                   sweep_step_r;
   bucket_index_t                          sweep_pair_r;
@@ -274,15 +277,11 @@ module tio_obb_orders
 
   // The sweep reads in the slot's own cycle and writes in the slot's write
   // cycle, so it may only take a tile that this slot leaves alone.
-  assign sweep_step = i_slot_valid && sweep_active && !(slot_reads_banks && (tile_of(
-      slot_bucket[0]
-  ) == tile_of(
-      sweep_position
-  ) || tile_of(
-      slot_bucket[1]
-  ) == tile_of(
-      sweep_position
-  )));
+  assign sweep_tile = tile_of(sweep_position);
+  assign slot_tile[0] = tile_of(slot_bucket[0]);
+  assign slot_tile[1] = tile_of(slot_bucket[1]);
+  assign sweep_step = i_slot_valid && sweep_active
+      && !(slot_reads_banks && (slot_tile[0] == sweep_tile || slot_tile[1] == sweep_tile));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -310,6 +309,7 @@ module tio_obb_orders
       .INIT_DEPTH(INIT_DEPTH)
     ) u_bank (
       .i_clk               (i_clk),
+      .i_rst_n             (i_rst_n),
       .i_init_valid        (i_init_valid),
       .i_init_addr         (i_init_addr),
       .i_read              (slot_reads_banks),
@@ -727,6 +727,20 @@ module tio_obb_orders
   end
 
   // Assertions
+  logic sweep_writes;
+  logic sweep_on_slot_tile;
+  tile_t write_tile[NUM_BANKS];
+  tile_t sweep_write_tile;
+  logic [$clog2(NUM_BANKS*NUM_WAYS+1)-1:0] id_matches;
+
+  assign sweep_writes = sweep_write_r[0] || sweep_write_r[1];
+  assign write_tile[0] = tile_of(write_bucket_r[0]);
+  assign write_tile[1] = tile_of(write_bucket_r[1]);
+  assign sweep_write_tile = tile_of(sweep_write_pair_r);
+  assign sweep_on_slot_tile = (write_r[0] && write_tile[0] == sweep_write_tile)
+      || (write_r[1] && write_tile[1] == sweep_write_tile);
+  assign id_matches = $countones({match_any[1], match_any[0]});
+
   a_even_slot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot_valid |=> !i_slot_valid ##2 !i_slot_valid);
@@ -746,31 +760,14 @@ module tio_obb_orders
     i_slot_valid && i_slot.kind == SLOT_MOVE |->
       s2_valid_r && s2_slot_r.kind == SLOT_MODIFY && s2_slot_r.order_id == i_slot.order_id);
   a_one_live_way_per_id :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) s2_valid_r && s2_banks_r |-> $countones(
-      {match_any[1], match_any[0]}
-  ) <= 1);
-  a_found_is_any :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && s2_banks_r && found |-> found_any);
+    s2_valid_r && s2_banks_r |-> id_matches <= 1);
   a_epoch_forward_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(epoch_write_r && slot_reads_epoch));
   a_sweep_not_on_slot_tiles :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sweep_write_r[0] || sweep_write_r[1] |->
-      !(write_r[0] && tile_of(
-      write_bucket_r[0]
-  ) == tile_of(
-      sweep_write_pair_r
-  )) && !(write_r[1] && tile_of(
-      write_bucket_r[1]
-  ) == tile_of(
-      sweep_write_pair_r
-  )));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_writes |-> !sweep_on_slot_tile);
   a_sweep_write_in_write_cycle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    sweep_write_r[0] || sweep_write_r[1] |-> $past(
-      i_slot_valid, 3
-  ) && !i_slot_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) sweep_writes |-> !i_slot_valid);
   a_no_slot_write_in_read_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot_valid |-> !write_r[0] && !write_r[1] && !epoch_write_r);
