@@ -1,0 +1,1139 @@
+// Order table under slots at the full rate, checked against a reference table
+// of orders kept by the rules of the Tioga-OBB interface specification
+
+module tb_orders_core
+  import tio_obb_pkg::*;
+#(
+  parameter int unsigned INSTRUMENTS = 4096,
+  parameter int unsigned BUCKETS = 4096
+) (
+  input bit i_run
+);
+  timeunit 1ps; timeprecision 1ps;
+
+  localparam time CLK_HALF_PERIOD = 1280ps;
+  localparam int unsigned INIT_DEPTH = (INSTRUMENTS > BUCKETS) ? INSTRUMENTS : BUCKETS;
+  localparam int unsigned INIT_ADDR_W = $clog2(INIT_DEPTH);
+  localparam int unsigned BITS = $clog2(BUCKETS);
+  localparam int unsigned ROWS = 2 * BITS;
+
+  // A list entry stays for at least one round of one step a slot
+  localparam longint unsigned MIN_ROUND = 2 * BUCKETS;
+  localparam longint unsigned MAX_CLEAR_HOLD = 32 * BUCKETS;
+  localparam int unsigned SUSTAIN_GAP = 512;
+  localparam int unsigned ROUNDS = (BUCKETS > 1024) ? 4 : 12;
+
+  // Stimulus
+  localparam int unsigned HOT_INSTRUMENTS = 24;
+  localparam int unsigned HOT_PAIRS = 3;
+  localparam int unsigned HOT_IDS = 20;
+  localparam int unsigned WIDE_IDS = 1 << 14;
+  localparam int unsigned TRAFFIC_INSTR = HOT_INSTRUMENTS + 1;
+
+  // Minimum counts for a pass
+  localparam int unsigned MIN_FULL = 20;
+  localparam int unsigned MIN_DUPLICATE = 50;
+  localparam int unsigned MIN_NOT_FOUND = 50;
+  localparam int unsigned MIN_REDUCE_OVER = 20;
+  localparam int unsigned MIN_MOVES = 200;
+  localparam int unsigned MIN_CLEARS = 100;
+  localparam int unsigned MIN_HELD_CLEARS = 10;
+  localparam int unsigned MIN_LIMIT_HOLDS = 3;
+  localparam int unsigned MIN_ORDER_FOUND = 20;
+  localparam int unsigned MIN_ORDER_MISSED = 20;
+  localparam int unsigned MIN_SAME_BUCKET_PAIRS = 100;
+  localparam int unsigned MIN_SUSTAINED = 8;
+
+  typedef enum int {
+    PHASE_RANDOM,
+    PHASE_STORM,
+    PHASE_SUSTAIN,
+    PHASE_REFILL,
+    PHASE_SCRIPT,
+    PHASE_TRAFFIC,
+    PHASE_IDLE,
+    PHASE_AUDIT
+  } phase_e;
+
+  typedef struct {
+    instr_t instr;
+    side_e  side;
+    price_t price;
+    qty_t   qty;
+    int     bank;
+  } order_t;
+
+  typedef struct {
+    slot_kind_e kind;
+    side_e      side;
+    instr_t     instr;
+    order_id_t  order_id;
+    price_t     price;
+    qty_t       qty;
+    bit         last;
+  } message_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    op_kind_e        kind;
+    bit              last;
+    bit              op_last;
+    instr_t          instr;
+    seq_t            seq;
+    bit              check_side;
+    side_e           side;
+    bit              check_level;
+    price_t          price;
+    delta_t          qty_delta;
+    logic signed [1:0] count_delta;
+    bit              book;
+    logic [NUM_ORDER_COUNTERS-1:0] counts;
+    bit              order;
+    order_info_t     info;
+  } expect_t;
+
+  // DUT ports
+  logic                          clk;
+  logic                          rst_n;
+  logic                          slot_valid;
+  slot_t                         slot;
+  logic                          init_valid;
+  logic        [INIT_ADDR_W-1:0] init_addr;
+  logic                          flush;
+  instr_t                        clear_instr;
+  logic                          clear_ok;
+  logic                          sweep_req;
+  logic                          op_valid;
+  op_t                           op;
+  logic                          order_done;
+  order_info_t                   order_info;
+  logic [NUM_ORDER_COUNTERS-1:0] count;
+
+  // Reference
+  order_t                        orders      [order_id_t];
+  int unsigned                   live        [2][BUCKETS];
+  expect_t                       expected    [$];
+  longint unsigned               clear_times [instr_t][$];
+
+  // Hash solver rows: output bit r of both buckets as a mask of id bits
+  logic [ORDER_ID_W-1:0] hash_rows[ROWS];
+  order_id_t hot_ids[HOT_PAIRS][HOT_IDS];
+  order_id_t near_ids[HOT_IDS];
+
+  // Scripted messages and order window reads
+  message_t  script[$];
+  order_id_t audit_ids[$];
+  order_id_t no_ids[$];
+
+  // Stimulus state
+  longint unsigned cycle;
+  phase_e          phase;
+  int unsigned     phase_slots;
+  bit              have_head;
+  message_t        head;
+  bit              head_waited;
+  longint unsigned head_since;
+  bit              have_second;
+  slot_t           second;
+  bit              order_request;
+  order_id_t       order_request_id;
+  int unsigned     since_maint;
+  seq_t            seq;
+  order_id_t       last_id;
+  bit              last_was_clear;
+  longint unsigned slots_since_clear;
+  int unsigned     seed;
+
+  // Results
+  int unsigned errors;
+  int unsigned checks;
+  int unsigned seen_full;
+  int unsigned seen_duplicate;
+  int unsigned seen_not_found;
+  int unsigned seen_reduce_over;
+  int unsigned seen_moves;
+  int unsigned seen_clears;
+  int unsigned held_clears;
+  int unsigned limit_holds;
+  int unsigned order_found;
+  int unsigned order_missed;
+  int unsigned same_bucket_pairs;
+  int unsigned sustained;
+  int unsigned ops_seen;
+  int unsigned flushes;
+  int unsigned rounds;
+  int unsigned audited;
+  int unsigned resets;
+  longint unsigned longest_hold;
+  int unsigned     last_buckets[2];
+
+  tio_obb_orders #(
+    .INSTRUMENTS(INSTRUMENTS),
+    .BUCKETS    (BUCKETS),
+    .INIT_DEPTH (INIT_DEPTH)
+  ) dut (
+    .i_clk        (clk),
+    .i_rst_n      (rst_n),
+    .i_slot_valid (slot_valid),
+    .i_slot       (slot),
+    .i_init_valid (init_valid),
+    .i_init_addr  (init_addr),
+    .i_flush      (flush),
+    .i_clear_instr(clear_instr),
+    .o_clear_ok   (clear_ok),
+    .o_sweep_req  (sweep_req),
+    .o_op_valid   (op_valid),
+    .o_op         (op),
+    .o_order_done (order_done),
+    .o_order_info (order_info),
+    .o_count      (count)
+  );
+
+  function automatic void error(input string text);
+    errors++;
+    $display("ERROR: buckets %0d cycle %0d: %s", BUCKETS, cycle, text);
+  endfunction
+
+  function automatic int unsigned urange(input int unsigned low, input int unsigned high);
+    return low + ($urandom % (high - low + 1));
+  endfunction
+
+  function automatic bit chance(input int unsigned percent);
+    return ($urandom % 100) < percent;
+  endfunction
+
+  // Hash of the specification, bucket and tag of an id in a bank
+  function automatic order_id_t mixed_id(input int bank, input order_id_t id);
+    order_id_t by_25;
+    order_id_t by_27;
+    by_25 = {id[ORDER_ID_W-26:0], id[ORDER_ID_W-1:ORDER_ID_W-25]};
+    by_27 = {id[ORDER_ID_W-28:0], id[ORDER_ID_W-1:ORDER_ID_W-27]};
+    return (bank == 0) ? id : (id ^ by_25 ^ by_27);
+  endfunction
+
+  function automatic int unsigned bucket_of(input int bank, input order_id_t id);
+    order_id_t rest;
+    int unsigned result;
+    rest = mixed_id(bank, id);
+    result = 0;
+    while (rest != 0) begin
+      result ^= int'(rest & order_id_t'(BUCKETS - 1));
+      rest = rest >> BITS;
+    end
+    return result;
+  endfunction
+
+  // Ids that fall into given buckets, by solving the hash as a linear map
+  function automatic void build_hash_rows();
+    for (int row = 0; row < ROWS; row++) begin
+      hash_rows[row] = '0;
+    end
+    for (int bit_index = 0; bit_index < ORDER_ID_W; bit_index++) begin
+      order_id_t unit_id;
+      int unsigned both;
+      unit_id = order_id_t'(1) << bit_index;
+      both = bucket_of(0, unit_id) | (bucket_of(1, unit_id) << BITS);
+      for (int row = 0; row < ROWS; row++) begin
+        hash_rows[row][bit_index] = both[row];
+      end
+    end
+  endfunction
+
+  function automatic order_id_t solve_id(input int unsigned bucket0, input int unsigned bucket1,
+                                         input bit both_banks, output bit solved);
+    logic [ORDER_ID_W-1:0] rows[ROWS];
+    bit target[ROWS];
+    int pivot[ROWS];
+    int used;
+    int rank;
+    order_id_t id;
+    int unsigned both;
+    used = both_banks ? ROWS : BITS;
+    both = bucket0 | (bucket1 << BITS);
+    for (int row = 0; row < used; row++) begin
+      rows[row] = hash_rows[row];
+      target[row] = both[row];
+      pivot[row] = -1;
+    end
+    rank = 0;
+    for (int column = 0; column < ORDER_ID_W && rank < used; column++) begin
+      int found;
+      found = -1;
+      for (int row = rank; row < used; row++) begin
+        if (rows[row][column] && found < 0) begin
+          found = row;
+        end
+      end
+      if (found >= 0) begin
+        logic [ORDER_ID_W-1:0] swap_row;
+        bit swap_target;
+        swap_row = rows[found];
+        rows[found] = rows[rank];
+        rows[rank] = swap_row;
+        swap_target = target[found];
+        target[found] = target[rank];
+        target[rank] = swap_target;
+        for (int row = 0; row < used; row++) begin
+          if (row != rank && rows[row][column]) begin
+            rows[row] ^= rows[rank];
+            target[row] ^= target[rank];
+          end
+        end
+        pivot[rank] = column;
+        rank++;
+      end
+    end
+    id = {$urandom, $urandom};
+    for (int row = 0; row < rank; row++) begin
+      id[pivot[row]] = 1'b0;
+    end
+    for (int row = 0; row < rank; row++) begin
+      id[pivot[row]] = target[row] ^ (^(rows[row] & id));
+    end
+    solved = bucket_of(0, id) == bucket0 && (!both_banks || bucket_of(1, id) == bucket1);
+    return id;
+  endfunction
+
+  function automatic order_id_t solve_checked(input int unsigned bucket0,
+                                              input int unsigned bucket1, input bit both_banks);
+    order_id_t id;
+    bit solved;
+    id = solve_id(bucket0, bucket1, both_banks, solved);
+    if (!solved) begin
+      error($sformatf("hash solver gave %h for buckets %0d %0d", id, bucket0, bucket1));
+    end
+    return id;
+  endfunction
+
+  function automatic void build_id_pools();
+    int unsigned near_bucket;
+    build_hash_rows();
+    for (int pair = 0; pair < HOT_PAIRS; pair++) begin
+      int unsigned bucket0;
+      int unsigned bucket1;
+      bit solved;
+
+      // At some sizes the bank 1 bucket follows from the bank 0 bucket
+      bucket0 = urange(0, BUCKETS - 1);
+      bucket1 = urange(0, BUCKETS - 1);
+      void'(solve_id(bucket0, bucket1, 1'b1, solved));
+      if (!solved) begin
+        bucket1 = bucket_of(1, solve_checked(bucket0, 0, 1'b0));
+      end
+      for (int index = 0; index < HOT_IDS; index++) begin
+        hot_ids[pair][index] = solve_checked(bucket0, bucket1, 1'b1);
+      end
+    end
+    near_bucket = urange(0, BUCKETS - 1);
+    for (int index = 0; index < HOT_IDS; index++) begin
+      near_ids[index] = solve_checked(near_bucket, 0, 1'b0);
+    end
+  endfunction
+
+  // Reference table
+  function automatic bit is_live(input order_id_t id);
+    return orders.exists(id);
+  endfunction
+
+  function automatic bit is_found(input order_id_t id, input instr_t instr);
+    return orders.exists(id) && orders[id].instr == instr;
+  endfunction
+
+  function automatic void drop_order(input order_id_t id);
+    int unsigned bucket;
+    bucket = bucket_of(orders[id].bank, id);
+    live[orders[id].bank][bucket]--;
+    orders.delete(id);
+  endfunction
+
+  function automatic void reset_reference();
+    orders.delete();
+    clear_times.delete();
+    for (int bank = 0; bank < 2; bank++) begin
+      for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+        live[bank][bucket] = 0;
+      end
+    end
+  endfunction
+
+  function automatic expect_t new_expect(input slot_t s, input op_kind_e kind);
+    expect_t e;
+    e.cycle = cycle + OP_OFFSET;
+    e.check_side = 1'b0;
+    e.check_level = 1'b0;
+    e.price = '0;
+    e.qty_delta = '0;
+    e.count_delta = '0;
+    e.book = 1'b0;
+    e.counts = '0;
+    e.order = 1'b0;
+    e.info = '0;
+    e.kind = kind;
+    e.last = s.last;
+    e.op_last = s.op_last;
+    e.instr = s.instr;
+    e.seq = s.seq;
+    e.side = s.side;
+    return e;
+  endfunction
+
+  function automatic void level(inout expect_t e, input side_e side, input price_t price,
+                                input longint qty_delta, input int count_delta);
+    e.kind = OP_LEVEL;
+    e.check_side = 1'b1;
+    e.side = side;
+    e.check_level = 1'b1;
+    e.price = price;
+    e.qty_delta = delta_t'(qty_delta);
+    e.count_delta = 2'(count_delta);
+  endfunction
+
+  // Outcome of one slot, in stream order
+  bit     modify_found;
+  bit     modify_moved;
+  side_e  modify_side;
+
+  function automatic void reference_slot(input slot_t s);
+    expect_t e;
+    e = new_expect(s, OP_MARK);
+    case (s.kind)
+      SLOT_ADD: begin
+        int unsigned bucket0;
+        int unsigned bucket1;
+        bucket0 = bucket_of(0, s.order_id);
+        bucket1 = bucket_of(1, s.order_id);
+        if (is_live(s.order_id)) begin
+          e.counts[CNT_DUPLICATE-CNT_DUPLICATE] = 1'b1;
+          seen_duplicate++;
+        end else if (live[0][bucket0] == NUM_WAYS && live[1][bucket1] == NUM_WAYS) begin
+          e.counts[CNT_FULL-CNT_DUPLICATE] = 1'b1;
+          seen_full++;
+        end else begin
+          order_t o;
+          o.instr = s.instr;
+          o.side = s.side;
+          o.price = s.price;
+          o.qty = s.qty;
+          o.bank = (live[1][bucket1] < live[0][bucket0]) ? 1 : 0;
+          live[o.bank][(o.bank == 0) ? bucket0 : bucket1]++;
+          orders[s.order_id] = o;
+          level(e, s.side, s.price, longint'(s.qty), 1);
+        end
+      end
+      SLOT_MODIFY: begin
+        modify_found = is_found(s.order_id, s.instr);
+        modify_moved = 1'b0;
+        if (!modify_found) begin
+          e.counts[CNT_NOT_FOUND-CNT_DUPLICATE] = 1'b1;
+          seen_not_found++;
+        end else begin
+          order_t o;
+          o = orders[s.order_id];
+          modify_side = o.side;
+          if (o.price == s.price) begin
+            level(e, o.side, o.price, longint'(s.qty) - longint'(o.qty), 0);
+          end else begin
+            level(e, o.side, o.price, -longint'(o.qty), -1);
+            modify_moved = 1'b1;
+          end
+          o.price = s.price;
+          o.qty = s.qty;
+          orders[s.order_id] = o;
+        end
+      end
+      SLOT_MOVE: begin
+        if (modify_found && modify_moved) begin
+          level(e, modify_side, s.price, longint'(s.qty), 1);
+          seen_moves++;
+        end else begin
+          e.kind = OP_NONE;
+          e.check_side = modify_found;
+          e.side = modify_side;
+        end
+      end
+      SLOT_REDUCE, SLOT_DELETE: begin
+        if (!is_found(s.order_id, s.instr)) begin
+          e.counts[CNT_NOT_FOUND-CNT_DUPLICATE] = 1'b1;
+          seen_not_found++;
+        end else begin
+          order_t o;
+          o = orders[s.order_id];
+          if (s.kind == SLOT_REDUCE && s.qty < o.qty) begin
+            level(e, o.side, o.price, -longint'(s.qty), 0);
+            o.qty = o.qty - s.qty;
+            orders[s.order_id] = o;
+          end else begin
+            level(e, o.side, o.price, -longint'(o.qty), -1);
+            if (s.kind == SLOT_REDUCE && s.qty > o.qty) begin
+              e.counts[CNT_REDUCE_OVER-CNT_DUPLICATE] = 1'b1;
+              seen_reduce_over++;
+            end
+            drop_order(s.order_id);
+          end
+        end
+      end
+      SLOT_CLEAR: begin
+        order_id_t gone[$];
+        e.kind = OP_CLEAR;
+        foreach (orders[id]) begin
+          if (orders[id].instr == s.instr) begin
+            gone.push_back(id);
+          end
+        end
+        foreach (gone[index]) begin
+          drop_order(gone[index]);
+        end
+        clear_times[s.instr].push_back(cycle);
+        seen_clears++;
+      end
+      SLOT_PUBLISH: begin
+        e.kind = OP_PUBLISH;
+        e.check_side = 1'b1;
+      end
+      SLOT_CLOSE: begin
+        e.kind = OP_CLOSE;
+      end
+      default: begin
+        e.kind = OP_MAINT;
+        e.book = s.book;
+        e.check_side = s.book;
+        if (s.order) begin
+          e.order = 1'b1;
+          if (is_live(s.order_id)) begin
+            order_t o;
+            o = orders[s.order_id];
+            e.info.found = 1'b1;
+            e.info.bank = o.bank[0];
+            e.info.side = o.side;
+            e.info.instr = o.instr;
+            e.info.price = o.price;
+            e.info.qty = o.qty;
+            order_found++;
+          end else begin
+            order_missed++;
+          end
+        end
+      end
+    endcase
+    expected.push_back(e);
+  endfunction
+
+  // Outputs of this cycle against the oldest expected operation
+  function automatic void check_outputs();
+    expect_t e;
+    bit due;
+    while (expected.size() > 0 && expected[0].cycle < cycle) begin
+      error("an expected operation was skipped");
+      void'(expected.pop_front());
+    end
+    due = expected.size() > 0 && expected[0].cycle == cycle;
+    if (!due) begin
+      if (op_valid) begin
+        error("operation without a slot three cycles before");
+      end
+      if (count != '0) begin
+        error($sformatf("counter pulses %b without an operation", count));
+      end
+      if (order_done) begin
+        error("order window result without a window slot");
+      end
+      return;
+    end
+    e = expected.pop_front();
+    checks++;
+    if (!op_valid) begin
+      error($sformatf("no operation for the %s slot", e.kind.name()));
+      return;
+    end
+    ops_seen++;
+    if (op.kind != e.kind) begin
+      error($sformatf("operation %s, expected %s (instr %0d seq %0d)", op.kind.name(),
+                      e.kind.name(), e.instr, e.seq));
+    end
+    if (op.last != e.last || op.op_last != e.op_last || op.instr != e.instr || op.seq != e.seq) begin
+      error($sformatf("slot fields of the %s operation differ", e.kind.name()));
+    end
+    if (e.check_side && op.side != e.side) begin
+      error($sformatf("side %0d of the %s operation, expected %0d", op.side, e.kind.name(),
+                      e.side));
+    end
+    if (e.check_level && (op.price != e.price || op.qty_delta != e.qty_delta
+                          || op.count_delta != e.count_delta)) begin
+      error($sformatf("level operation %0d %0d %0d, expected %0d %0d %0d", op.price,
+                      op.qty_delta, op.count_delta, e.price, e.qty_delta, e.count_delta));
+    end
+    if (e.kind == OP_MAINT && op.book != e.book) begin
+      error("book flag of the maintenance operation differs");
+    end
+    if (count != e.counts) begin
+      error($sformatf("counter pulses %b, expected %b", count, e.counts));
+    end
+    if (order_done != e.order) begin
+      error($sformatf("order window done %0d, expected %0d", order_done, e.order));
+    end else if (e.order && order_info != e.info) begin
+      error($sformatf("order window %p, expected %p", order_info, e.info));
+    end
+  endfunction
+
+  // Instruments that must still be on the clear list: CLEARed less than a
+  // round ago. An instrument whose last three CLEARs follow each other within
+  // a round each has three stale epochs.
+  function automatic bit clear_must_wait(input instr_t instr, output bit at_limit);
+    int unsigned recent;
+    recent = 0;
+    at_limit = 1'b0;
+    foreach (clear_times[other]) begin
+      if (clear_times[other].size() > 0 && cycle - clear_times[other][$] < MIN_ROUND) begin
+        recent++;
+      end
+    end
+    if (clear_times.exists(instr) && clear_times[instr].size() >= 3) begin
+      int size;
+      size = clear_times[instr].size();
+      at_limit = cycle - clear_times[instr][size-1] < MIN_ROUND
+          && clear_times[instr][size-1] - clear_times[instr][size-2] < MIN_ROUND
+          && clear_times[instr][size-2] - clear_times[instr][size-3] < MIN_ROUND;
+    end
+    if (at_limit) begin
+      return 1'b1;
+    end
+    if (clear_times.exists(instr) && clear_times[instr].size() > 0
+        && cycle - clear_times[instr][$] < MIN_ROUND) begin
+      return 1'b0;
+    end
+    return recent >= CLEAR_LIST_DEPTH;
+  endfunction
+
+  // Messages
+  function automatic instr_t pick_instr();
+    if (chance(85)) begin
+      return instr_t'(urange(0, HOT_INSTRUMENTS - 1));
+    end
+    return instr_t'(urange(0, INSTRUMENTS - 1));
+  endfunction
+
+  function automatic order_id_t pick_live_id(output bit ok);
+    int unsigned skip;
+    ok = orders.num() > 0;
+    if (!ok) begin
+      return '0;
+    end
+    if (chance(30) && orders.exists(last_id)) begin
+      return last_id;
+    end
+    skip = urange(0, (orders.num() > 64) ? 63 : orders.num() - 1);
+    foreach (orders[id]) begin
+      if (skip == 0) begin
+        return id;
+      end
+      skip--;
+    end
+    return '0;
+  endfunction
+
+  function automatic order_id_t pick_new_id();
+    case (urange(0, 9))
+      0, 1, 2: return hot_ids[urange(0, HOT_PAIRS - 1)][urange(0, HOT_IDS - 1)];
+      3: return near_ids[urange(0, HOT_IDS - 1)];
+      4, 5, 6: return order_id_t'(urange(1, WIDE_IDS));
+      default: return {$urandom, $urandom};
+    endcase
+  endfunction
+
+  function automatic price_t pick_price(input price_t base);
+    return base + price_t'(urange(0, 3));
+  endfunction
+
+  function automatic message_t next_message();
+    message_t m;
+    bit ok;
+    m.kind = SLOT_ADD;
+    m.side = side_e'(urange(0, 1));
+    m.instr = pick_instr();
+    m.order_id = pick_new_id();
+    m.price = pick_price(100);
+    m.qty = qty_t'(urange(1, 500));
+    m.last = chance(30);
+    if (script.size() > 0) begin
+      return script.pop_front();
+    end
+    if (phase == PHASE_TRAFFIC) begin
+      order_id_t id;
+      m.instr = instr_t'(TRAFFIC_INSTR);
+      m.order_id = chance(50) ? order_id_t'(urange(1, WIDE_IDS)) : {$urandom, $urandom};
+      if (chance(20)) begin
+        id = pick_live_id(ok);
+        if (ok && orders[id].instr == m.instr) begin
+          m.kind = chance(70) ? SLOT_DELETE : SLOT_MODIFY;
+          m.order_id = id;
+        end
+      end
+      return m;
+    end
+    case (phase)
+      PHASE_STORM: begin
+        if (chance(30)) begin
+          m.kind = SLOT_CLEAR;
+          m.instr = instr_t'(urange(0, HOT_INSTRUMENTS - 1));
+          return m;
+        end
+      end
+      PHASE_SUSTAIN: begin
+        if (slots_since_clear >= SUSTAIN_GAP) begin
+          m.kind = SLOT_CLEAR;
+          m.instr = instr_t'(urange(0, INSTRUMENTS - 1));
+          return m;
+        end
+      end
+      PHASE_REFILL: begin
+      end
+      default: begin
+        if (chance(2)) begin
+          m.kind = SLOT_CLEAR;
+          return m;
+        end
+      end
+    endcase
+    if (phase == PHASE_REFILL && chance(90)) begin
+      m.kind = SLOT_ADD;
+      if (chance(80)) begin
+        m.order_id = hot_ids[urange(0, HOT_PAIRS - 1)][urange(0, HOT_IDS - 1)];
+      end
+      return m;
+    end
+    case (urange(0, 19))
+      0, 1, 2, 3, 4, 5: begin
+        if (phase == PHASE_REFILL || chance(70)) begin
+          m.kind = SLOT_ADD;
+        end else begin
+          order_id_t id;
+          id = pick_live_id(ok);
+          m.kind = SLOT_ADD;
+          if (ok) begin
+            m.order_id = id;
+            if (chance(50)) begin
+              m.instr = orders[id].instr;
+            end
+          end
+        end
+      end
+      6, 7, 8, 9, 10: begin
+        m.kind = SLOT_MODIFY;
+      end
+      11, 12, 13: begin
+        m.kind = SLOT_REDUCE;
+      end
+      14, 15: begin
+        m.kind = SLOT_DELETE;
+      end
+      16: begin
+        m.kind = SLOT_PUBLISH;
+      end
+      17: begin
+        m.kind = SLOT_CLOSE;
+      end
+      default: begin
+        m.kind = (phase == PHASE_REFILL) ? SLOT_ADD : SLOT_MODIFY;
+      end
+    endcase
+    if (m.kind inside {SLOT_MODIFY, SLOT_REDUCE, SLOT_DELETE} && chance(90)) begin
+      order_id_t id;
+      id = pick_live_id(ok);
+      if (ok) begin
+        m.order_id = id;
+        m.instr = orders[id].instr;
+        if (chance(4)) begin
+          m.instr = m.instr + 1'b1;
+        end
+        if (m.kind == SLOT_MODIFY && chance(50)) begin
+          m.price = orders[id].price;
+        end
+        if (m.kind == SLOT_REDUCE) begin
+          case (urange(0, 2))
+            0: m.qty = orders[id].qty;
+            1: m.qty = orders[id].qty + qty_t'(urange(1, 20));
+            default: m.qty = (orders[id].qty > 1) ? qty_t'(urange(1, orders[id].qty - 1)) : 1;
+          endcase
+        end
+      end
+    end
+    return m;
+  endfunction
+
+  function automatic slot_t message_slot(input message_t m, input bit second_slot);
+    slot_t s;
+    s = '0;
+    s.kind = m.kind;
+    s.side = m.side;
+    s.instr = m.instr;
+    s.seq = seq;
+    s.order_id = m.order_id;
+    s.price = m.price;
+    s.qty = m.qty;
+    s.op_last = 1'b1;
+    s.last = m.last;
+    if (m.kind == SLOT_MODIFY) begin
+      s.kind = second_slot ? SLOT_MOVE : SLOT_MODIFY;
+      s.op_last = second_slot;
+      s.last = second_slot && m.last;
+    end else if (m.kind == SLOT_PUBLISH) begin
+      s.side = second_slot ? SIDE_ASK : SIDE_BID;
+      s.op_last = second_slot;
+      s.last = second_slot && m.last;
+    end
+    return s;
+  endfunction
+
+  function automatic slot_t maint_slot();
+    slot_t s;
+    s = '0;
+    s.kind = SLOT_MAINT;
+    s.seq = seq;
+    s.book = chance(30);
+    s.instr = instr_t'(urange(0, INSTRUMENTS - 1));
+    s.side = side_e'(urange(0, 1));
+    if (order_request) begin
+      s.order = 1'b1;
+      s.order_id = order_request_id;
+      order_request = 1'b0;
+    end
+    return s;
+  endfunction
+
+  function automatic void new_order_request();
+    bit ok;
+    order_request = 1'b1;
+    case (urange(0, 3))
+      0, 1: begin
+        order_request_id = pick_live_id(ok);
+        if (!ok) begin
+          order_request_id = pick_new_id();
+        end
+      end
+      default: order_request_id = pick_new_id();
+    endcase
+  endfunction
+
+  // One slot cycle: choose the slot as the ingress would
+  task automatic issue_slot();
+    slot_t s;
+    bit maint;
+    bit want_maint;
+    bit must_wait;
+    bit at_limit;
+
+    if (!have_head && !(phase inside {PHASE_IDLE, PHASE_AUDIT})) begin
+      head = next_message();
+      have_head = 1'b1;
+      head_waited = 1'b0;
+      head_since = cycle;
+      seq++;
+    end
+    clear_instr = have_head ? head.instr : '0;
+    #1ps;
+
+    // Permission checks before any slot is chosen
+    if (last_was_clear && clear_ok) begin
+      error("o_clear_ok high while a CLEAR is in flight");
+    end
+    must_wait = clear_must_wait(clear_instr, at_limit);
+    if (must_wait && clear_ok) begin
+      error($sformatf("o_clear_ok high for instrument %0d, which the full list must hold back",
+                      head.instr));
+    end
+
+    if (!order_request && chance(2)) begin
+      new_order_request();
+    end
+    want_maint = (sweep_req || order_request) && since_maint >= MAINT_INTERVAL - 1;
+    want_maint = want_maint || chance(3) || (order_request && chance(20));
+    want_maint = want_maint || !have_head;
+    if (phase == PHASE_AUDIT && !order_request && audit_ids.size() > 0) begin
+      order_request = 1'b1;
+      order_request_id = audit_ids.pop_front();
+      want_maint = 1'b1;
+    end
+
+    maint = 1'b0;
+    if (have_second) begin
+      s = second;
+      have_second = 1'b0;
+    end else if (want_maint) begin
+      maint = 1'b1;
+    end else if (!have_head) begin
+      maint = 1'b1;
+    end else if (head.kind == SLOT_CLEAR && !clear_ok) begin
+      maint = 1'b1;
+      if (!head_waited) begin
+        head_waited = 1'b1;
+        held_clears++;
+        if (at_limit) begin
+          limit_holds++;
+        end
+        if (phase == PHASE_SUSTAIN) begin
+          error("a CLEAR at the sustained rate found the clear list full");
+        end
+      end
+      if (cycle - head_since > MAX_CLEAR_HOLD) begin
+        error($sformatf("CLEAR of instrument %0d held for %0d cycles", head.instr,
+                        cycle - head_since));
+        head_since = cycle;
+      end
+    end else begin
+      s = message_slot(head, 1'b0);
+      if (head.kind inside {SLOT_MODIFY, SLOT_PUBLISH}) begin
+        second = message_slot(head, 1'b1);
+        have_second = 1'b1;
+      end
+      if (head.kind == SLOT_CLEAR) begin
+        slots_since_clear = 0;
+        if (phase == PHASE_SUSTAIN) begin
+          sustained++;
+        end
+        if (cycle - head_since > longest_hold) begin
+          longest_hold = cycle - head_since;
+        end
+      end
+      if (head.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE, SLOT_DELETE}) begin
+        int unsigned buckets_now[2];
+        buckets_now[0] = bucket_of(0, head.order_id);
+        buckets_now[1] = bucket_of(1, head.order_id);
+        if (buckets_now[0] == last_buckets[0] || buckets_now[1] == last_buckets[1]) begin
+          same_bucket_pairs++;
+        end
+        last_buckets = buckets_now;
+      end
+      last_id = head.order_id;
+      have_head = 1'b0;
+    end
+    if (maint) begin
+      s = maint_slot();
+      since_maint = 0;
+    end else begin
+      since_maint++;
+    end
+
+    last_was_clear = s.kind == SLOT_CLEAR;
+    slots_since_clear++;
+    phase_slots++;
+    slot_valid = 1'b1;
+    slot = s;
+    reference_slot(s);
+  endtask
+
+  // Reset, then the memory sweep, with a flush in its first cycle after a
+  // CLEAR_ALL
+  task automatic sweep_memories(input bit hold_reset, input bit with_flush);
+    slot_valid = 1'b0;
+    if (hold_reset) begin
+      rst_n = 1'b0;
+      repeat (urange(1, 4)) begin
+        @(negedge clk);
+        cycle++;
+      end
+      rst_n = 1'b1;
+      expected.delete();
+    end else begin
+      repeat (OP_OFFSET + 4) begin
+        @(negedge clk);
+        cycle++;
+        check_outputs();
+      end
+    end
+    reset_reference();
+    last_was_clear = 1'b0;
+    have_second = 1'b0;
+    for (int addr = 0; addr < INIT_DEPTH; addr++) begin
+      init_valid = 1'b1;
+      init_addr = INIT_ADDR_W'(addr);
+      flush = with_flush && addr == 0;
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+    end
+    init_valid = 1'b0;
+    flush = 1'b0;
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    clear_instr = instr_t'(urange(0, INSTRUMENTS - 1));
+    #1ps;
+    if (!clear_ok) begin
+      error("o_clear_ok low after the memory sweep");
+    end
+  endtask
+
+  task automatic run_slots(input phase_e next_phase, input int unsigned slots);
+    phase = next_phase;
+    phase_slots = 0;
+    while (phase_slots < slots) begin
+      issue_slot();
+      @(negedge clk);
+      cycle++;
+      slot_valid = 1'b0;
+      check_outputs();
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+    end
+  endtask
+
+  task automatic run_script();
+    phase = PHASE_SCRIPT;
+    while (script.size() > 0 || have_head || have_second) begin
+      issue_slot();
+      @(negedge clk);
+      cycle++;
+      slot_valid = 1'b0;
+      check_outputs();
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+    end
+  endtask
+
+  // Every live order and the given ids through the order window
+  task automatic run_audit(input order_id_t extra[$]);
+    foreach (orders[id]) begin
+      audit_ids.push_back(id);
+    end
+    foreach (extra[index]) begin
+      audit_ids.push_back(extra[index]);
+    end
+    audited += audit_ids.size();
+    while (audit_ids.size() > 0 || order_request) begin
+      run_slots(PHASE_AUDIT, 1);
+    end
+  endtask
+
+  // One order of an instrument in every bank 0 bucket, then a CLEAR of the
+  // instrument and a round of the sweep, with other traffic or none. Every
+  // dead order must stay dead after its clear list entry has left, so the ids
+  // are read through the order window and added again.
+  task automatic run_round(input bit with_traffic);
+    order_id_t fill_ids[$];
+    instr_t fill_instr;
+    message_t m;
+
+    run_slots(PHASE_IDLE, 2 * BUCKETS + 64);
+    fill_instr = instr_t'(urange(0, HOT_INSTRUMENTS - 1));
+    for (int bucket = 0; bucket < BUCKETS; bucket++) begin
+      fill_ids.push_back(solve_checked(bucket, 0, 1'b0));
+      m.kind = SLOT_ADD;
+      m.side = side_e'(urange(0, 1));
+      m.instr = fill_instr;
+      m.order_id = fill_ids[$];
+      m.price = pick_price(200);
+      m.qty = qty_t'(urange(1, 500));
+      m.last = chance(30);
+      script.push_back(m);
+    end
+    m.kind = SLOT_CLEAR;
+    script.push_back(m);
+    run_script();
+    if (with_traffic) begin
+      run_slots(PHASE_TRAFFIC, 3 * BUCKETS);
+    end
+    run_slots(PHASE_IDLE, 2 * BUCKETS + 64);
+    run_audit(fill_ids);
+    foreach (fill_ids[index]) begin
+      m.kind = SLOT_ADD;
+      m.instr = fill_instr + 1'b1;
+      m.order_id = fill_ids[index];
+      script.push_back(m);
+    end
+    run_script();
+    rounds++;
+  endtask
+
+  // Clock, only in the test that runs this core
+  initial begin
+    clk = 1'b0;
+    wait (i_run);
+    forever #CLK_HALF_PERIOD clk = ~clk;
+  end
+
+  initial begin
+    int unsigned scale;
+    rst_n = 1'b0;
+    slot_valid = 1'b0;
+    slot = '0;
+    init_valid = 1'b0;
+    init_addr = '0;
+    flush = 1'b0;
+    clear_instr = '0;
+    wait (i_run);
+    if (!$value$plusargs("seed=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    if (!$value$plusargs("scale=%d", scale)) begin
+      scale = 1;
+    end
+    cycle = 0;
+    seq = 1;
+    since_maint = 0;
+    slots_since_clear = 0;
+    have_head = 1'b0;
+    order_request = 1'b0;
+    last_buckets = '{BUCKETS, BUCKETS};
+    build_id_pools();
+
+    @(negedge clk);
+    sweep_memories(1'b1, 1'b0);
+    run_slots(PHASE_RANDOM, 20000 * scale);
+    run_slots(PHASE_STORM, 6 * BUCKETS * scale);
+    run_slots(PHASE_RANDOM, 4000 * scale);
+    run_audit(no_ids);
+    sweep_memories(1'b0, 1'b1);
+    flushes++;
+    run_slots(PHASE_SUSTAIN, SUSTAIN_GAP * 12 * scale);
+    run_slots(PHASE_REFILL, 3000 * scale);
+    run_audit(no_ids);
+    for (int round = 0; round < ROUNDS * scale; round++) begin
+      run_round(round % 2 == 1);
+    end
+    sweep_memories(1'b1, 1'b0);
+    resets++;
+    run_slots(PHASE_STORM, 2 * BUCKETS * scale);
+    run_slots(PHASE_RANDOM, 6000 * scale);
+    run_audit(no_ids);
+
+    repeat (OP_OFFSET + 4) begin
+      @(negedge clk);
+      cycle++;
+      check_outputs();
+    end
+    if (expected.size() != 0) begin
+      error($sformatf("%0d operations never came", expected.size()));
+    end
+
+    $display("buckets %0d: %0d operations checked, %0d live orders at the end", BUCKETS, checks,
+             orders.num());
+    $display("  FULL %0d, DUPLICATE %0d, NOT_FOUND %0d, REDUCE_OVER %0d, moves %0d",
+             seen_full, seen_duplicate, seen_not_found, seen_reduce_over, seen_moves);
+    $display("  CLEARs %0d, held %0d (%0d at the epoch limit), sustained %0d, longest hold %0d",
+             seen_clears, held_clears, limit_holds, sustained, longest_hold);
+    $display("  order window found %0d, missed %0d, consecutive slots on one bucket %0d",
+             order_found, order_missed, same_bucket_pairs);
+    $display("  sweep rounds %0d, orders audited %0d", rounds, audited);
+    if (seen_full < MIN_FULL || seen_duplicate < MIN_DUPLICATE || seen_not_found < MIN_NOT_FOUND
+        || seen_reduce_over < MIN_REDUCE_OVER || seen_moves < MIN_MOVES) begin
+      error("too few FULL, DUPLICATE, NOT_FOUND, REDUCE_OVER or moved orders");
+    end
+    if (seen_clears < MIN_CLEARS || held_clears < MIN_HELD_CLEARS
+        || limit_holds < MIN_LIMIT_HOLDS || sustained < MIN_SUSTAINED) begin
+      error("too few CLEARs, held CLEARs or sustained CLEARs");
+    end
+    if (order_found < MIN_ORDER_FOUND || order_missed < MIN_ORDER_MISSED
+        || same_bucket_pairs < MIN_SAME_BUCKET_PAIRS) begin
+      error("too few order window reads or consecutive slots on one bucket");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end
+    $fatal(1, "TEST FAILED with %0d errors", errors);
+  end
+
+endmodule
