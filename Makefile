@@ -7,7 +7,8 @@
 #   make lint       lint of the RTL with every warning
 #   make elab       whole design read, no latch, loop or undriven net
 #   make test       test list in both simulators (TESTS="name ...")
-#   make synth      synthesis of the whole block and its summary
+#   make synth      synthesis of both blocks and their summaries
+#   make synth-obb  synthesis of the builder alone
 #   make mutants    one-line RTL faults against their tests
 #   make coverage   line and branch coverage of the RTL over the top-level
 #                   tests, and the cover points
@@ -39,7 +40,7 @@ BLOCK_FILES := $(sort $(foreach list,$(BLOCK_LISTS),$(call list_files,$(list))))
 NEEDED      := $(BLOCK_LISTS) $(MODEL_LIST) $(BLOCK_FILES) $(MODEL_FILES)
 MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
-.PHONY: all help sources lint elab test synth mutants coverage formal budgets pnr clean
+.PHONY: all help sources lint elab test synth synth-obb mutants coverage formal budgets pnr clean
 
 all: lint elab test
 
@@ -68,9 +69,16 @@ elab: sources
 test: sources
 	$(TEST_RUN)
 
+# Both blocks, the trigger first; a missed target fails only after both ran
 synth: sources
 	$(SYNTH_RUN)
-	$(SYNTH_REPORT)
+	$(OBB_SYNTH_RUN)
+	status=0; { $(SYNTH_REPORT); } || status=$$?; \
+	{ $(OBB_SYNTH_REPORT); } || status=$$?; exit $$status
+
+synth-obb: sources
+	$(OBB_SYNTH_RUN)
+	$(OBB_SYNTH_REPORT)
 
 # MUTANTS="id ..." runs part of the table
 mutants: sources

@@ -11,6 +11,11 @@ SYNTH_RESET := i_rst_n
 SYNTH_KEEP := tio_ingress tio_shadow tio_coalescer tio_kernel tio_matcher \
               tio_queue_mgr tio_egress tio_csr tio_mult
 
+# The builder, synthesized at its default sizes
+OBB_SYNTH_TOP  := tio_obb
+OBB_SYNTH_SDC  := syn/tio_obb_synth.sdc
+OBB_SYNTH_KEEP := tio_obb_ingress tio_obb_orders tio_obb_levels tio_obb_egress tio_obb_csr
+
 FLOW_HOME     ?= /opt/orfs/flow
 ASAP7_DIR     ?= $(FLOW_HOME)/platforms/asap7
 ASAP7_LIB_DIR := $(ASAP7_DIR)/lib/NLDM
