@@ -268,6 +268,10 @@ def main():
     parser.add_argument("--slack", required=True)
     parser.add_argument("--macro-libs", required=True, help="Liberty files of the macros, blank separated")
     parser.add_argument("--std-libs", required=True, help="Liberty files of the standard cells, blank separated")
+    parser.add_argument("--multipliers", type=int, default=MULT_TARGET,
+                        help="exact multiplier count to meet, -1 for none")
+    parser.add_argument("--cell-limit", type=int, default=CELL_LIMIT,
+                        help="standard cells outside the macros must stay below this")
     args = parser.parse_args()
 
     try:
@@ -319,13 +323,14 @@ def main():
     glue = std_cells - units_total
     print(f"{'(top level)':<16}{args.top:<24}{glue:>10}")
     print()
+    target = f"target exactly {args.multipliers}" if args.multipliers >= 0 else "no target"
     print(f"multipliers: {mults + stray} ({mults} {MULT_MODULE} instances, "
-          f"{stray} other multiply operators), target exactly {MULT_TARGET}")
+          f"{stray} other multiply operators), {target}")
     for module, (_, assigns) in sorted(words.items()):
         found = sum(products(statement) for statement in assigns)
         if found and not is_mult(module):
             print(f"  {found} multiply operators in module {module}")
-    print(f"standard cells outside macros: {std_cells}, target below {CELL_LIMIT}")
+    print(f"standard cells outside macros: {std_cells}, target below {args.cell_limit}")
     print(f"macros: {macro_count}")
     print(f"area: {std_area:.1f} um2 of standard cells, {macro_area:.1f} um2 of macros, "
           f"{std_area + macro_area:.1f} um2 in all")
@@ -347,9 +352,9 @@ def main():
           f"(estimate of the layout), {ideal:.1f} ps with ideal clock and wires")
 
     missed = []
-    if mults + stray != MULT_TARGET:
+    if args.multipliers >= 0 and mults + stray != args.multipliers:
         missed.append("multiplier count")
-    if std_cells >= CELL_LIMIT:
+    if std_cells >= args.cell_limit:
         missed.append("standard cells")
     if estimate < 0:
         missed.append("setup slack")

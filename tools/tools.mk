@@ -13,20 +13,28 @@ ELAB_CHECK = gatesyn lint --top $(1) --rules chip --no-latches \
 TEST_RUN = python3 tools/run_tests.py --build $(BUILD)/test -j $(NPROC) \
   $(if $(TESTS),--only $(TESTS))
 
-# Synthesis and its summary
-SYNTH_DIR = $(BUILD)/synth
-SYNTH_RUN = mkdir -p $(SYNTH_DIR) && \
-  SYNTH_TOP='$(SYNTH_TOP)' SYNTH_FILELIST='$(RTL_LIST)' \
+# Synthesis and its summary: top, file list, constraints, kept modules,
+# folder, then the summary's multiplier target (-1 for none) and cell limit
+synth_run = mkdir -p $(5) && \
+  SYNTH_TOP='$(1)' SYNTH_FILELIST='$(2)' \
   SYNTH_STD_LIBS='$(SYNTH_STD_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
-  SYNTH_SDC='$(SYNTH_SDC)' SYNTH_KEEP='$(SYNTH_KEEP)' SYNTH_RESET='$(SYNTH_RESET)' SYNTH_WORDS=1 \
+  SYNTH_SDC='$(3)' SYNTH_KEEP='$(4)' SYNTH_RESET='$(SYNTH_RESET)' SYNTH_WORDS=1 \
   SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(NPROC)' \
-  gatesyn tools/synth.tcl $(SYNTH_DIR) > $(SYNTH_DIR)/synth.log 2>&1 \
-  || { tail -n 20 $(SYNTH_DIR)/synth.log; exit 1; }
-SYNTH_REPORT = python3 tools/synth_report.py --top $(SYNTH_TOP) \
-  --netlist $(SYNTH_DIR)/$(SYNTH_TOP).v --words $(SYNTH_DIR)/words.v \
-  --log $(SYNTH_DIR)/synth.log --slack $(SYNTH_DIR)/slack.rpt \
-  --macro-libs '$(SYNTH_MACRO_LIBS)' --std-libs '$(SYNTH_STD_LIBS)' | tee $(SYNTH_DIR)/summary.txt; \
+  gatesyn tools/synth.tcl $(5) > $(5)/synth.log 2>&1 \
+  || { tail -n 20 $(5)/synth.log; exit 1; }
+synth_report = python3 tools/synth_report.py --top $(1) \
+  --netlist $(2)/$(1).v --words $(2)/words.v \
+  --log $(2)/synth.log --slack $(2)/slack.rpt \
+  --multipliers $(3) --cell-limit $(4) \
+  --macro-libs '$(SYNTH_MACRO_LIBS)' --std-libs '$(SYNTH_STD_LIBS)' | tee $(2)/summary.txt; \
   exit $${PIPESTATUS[0]}
+
+SYNTH_DIR = $(BUILD)/synth
+SYNTH_RUN = $(call synth_run,$(SYNTH_TOP),$(RTL_LIST),$(SYNTH_SDC),$(SYNTH_KEEP),$(SYNTH_DIR))
+SYNTH_REPORT = $(call synth_report,$(SYNTH_TOP),$(SYNTH_DIR),14,50000)
+OBB_SYNTH_DIR = $(BUILD)/synth_obb
+OBB_SYNTH_RUN = $(call synth_run,$(OBB_SYNTH_TOP),rtl/tio_obb.f,$(OBB_SYNTH_SDC),$(OBB_SYNTH_KEEP),$(OBB_SYNTH_DIR))
+OBB_SYNTH_REPORT = $(call synth_report,$(OBB_SYNTH_TOP),$(OBB_SYNTH_DIR),-1,45000)
 
 # Mutants
 MUTANT_RUN = python3 tools/run_mutants.py --table dv/mutants/table.csv \
