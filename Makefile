@@ -6,7 +6,8 @@
 #
 #   make lint       lint of the RTL with every warning
 #   make elab       whole design read, no latch, loop or undriven net
-#   make test       test list in both simulators (TESTS="name ...")
+#   make test       self-tests of the reference models, then the test list
+#                   in both simulators (TESTS="name ...")
 #   make synth      synthesis of both blocks and their summaries
 #   make synth-obb  synthesis of the builder alone
 #   make mutants    one-line RTL faults against their tests
@@ -40,7 +41,7 @@ BLOCK_FILES := $(sort $(foreach list,$(BLOCK_LISTS),$(call list_files,$(list))))
 NEEDED      := $(BLOCK_LISTS) $(MODEL_LIST) $(BLOCK_FILES) $(MODEL_FILES)
 MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
-.PHONY: all help sources lint elab test synth synth-obb mutants coverage formal budgets pnr clean
+.PHONY: all help sources lint elab test model-test synth synth-obb mutants coverage formal budgets pnr clean
 
 all: lint elab test
 
@@ -65,9 +66,21 @@ lint: sources
 elab: sources
 	$(foreach block,$(BLOCKS),$(call ELAB_CHECK,$(block),rtl/$(block).f) &&) true
 
-# TESTS="name ..." runs part of the list
-test: sources
+# TESTS="name ..." runs part of the list, after the self-tests of the
+# reference models
+test: sources model-test
 	$(TEST_RUN)
+
+MODEL_TEST_DIR := $(BUILD)/model
+model-test:
+	mkdir -p $(MODEL_TEST_DIR)
+	gcc -O2 -Wall -Wextra -Werror -o $(MODEL_TEST_DIR)/tio_model_test \
+	  dv/model/tio_model.c dv/model/tio_arb_model.c dv/model/tests/tio_model_test.c
+	$(MODEL_TEST_DIR)/tio_model_test
+	gcc -O2 -Wall -Wextra -Werror -o $(MODEL_TEST_DIR)/tio_obb_model_test \
+	  dv/obb/model/tio_obb_model.c dv/obb/model/tio_obb_model_book.c \
+	  dv/obb/model/tests/tio_obb_model_test.c
+	$(MODEL_TEST_DIR)/tio_obb_model_test
 
 # Both blocks, the trigger first; a missed target fails only after both ran
 synth: sources
