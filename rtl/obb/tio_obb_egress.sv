@@ -34,7 +34,8 @@ module tio_obb_egress
   localparam level_t LAST_LEVEL = level_t'(NUM_EVENT_LEVELS - 1);
 
   // An item is one event or one side of a publish. seq is the SEQ of the
-  // item's final event, and last is its TLAST.
+  // item's final event, and last is its TLAST. A publish item keeps the
+  // quantity of its level 15 in event_data.qty.
   typedef struct packed {
     logic   publish;
     logic   last;
@@ -60,6 +61,9 @@ module tio_obb_egress
     new_entry.last = i_res.last;
     new_entry.event_data = i_res.event_data;
     new_entry.seq = i_res.seq;
+    if (i_res.publish) begin
+      new_entry.event_data.qty = i_res.publish_qty[LAST_LEVEL];
+    end
   end
 
   // Hold register
@@ -124,7 +128,9 @@ module tio_obb_egress
 
   // Publish quantities
   // Only one PUBLISH is in flight, so one buffer per side and one SEQ serve
-  // it. The bid side can still be sending when the ask result arrives.
+  // it. The bid side can still be sending when the ask result arrives. Level
+  // 15 travels in its item, so the buffers are free once the ask side's level
+  // 14 has been sent.
   publish_qty_t [NUM_SIDES-1:0] pub_qty_r;
   seq_t                         pub_seq_r;
 
@@ -144,6 +150,7 @@ module tio_obb_egress
 
   logic   fifo_empty;
   item_t  head;
+  logic   peek;
   logic   bypass;
   logic   fifo_write;
   logic   pop;
@@ -153,11 +160,17 @@ module tio_obb_egress
   assign head = fifo_r[rd_ptr_r];
   assign bypass = fifo_empty && push && !push_entry.publish;
 
+  // A held publish item sends its first fifteen events from the hold register
+  // while the FIFO is empty. Only its level 15 waits for the packet rule, so
+  // that a second PUBLISH in the same packet can start.
+  assign peek = fifo_empty && hold_valid_r && hold_r.publish && (pub_level_r != LAST_LEVEL);
+
   function automatic ptr_t next_ptr(ptr_t ptr);
     return (ptr == ptr_t'(FIFO_DEPTH - 1)) ? '0 : ptr + ptr_t'(1);
   endfunction
 
   // Next beat
+  item_t  source;
   logic   beat_valid;
   event_t beat_event;
   seq_t   beat_seq;
@@ -166,31 +179,36 @@ module tio_obb_egress
   logic   beat_pub_end;
 
   always_comb begin
-    beat_valid = !fifo_empty || bypass;
-    beat_event = head.event_data;
-    beat_seq = head.seq;
-    beat_last = head.last;
+    if (!fifo_empty) begin
+      source = head;
+    end else if (peek) begin
+      source = hold_r;
+    end else begin
+      source = push_entry;
+    end
+
+    beat_valid = !fifo_empty || peek || bypass;
+    beat_event = source.event_data;
+    beat_seq = source.seq;
+    beat_last = source.last;
     beat_final = 1'b1;
     beat_pub_end = 1'b0;
-    if (fifo_empty) begin
-      beat_event = push_entry.event_data;
-      beat_seq   = push_entry.seq;
-      beat_last  = push_entry.last;
-    end else if (head.publish) begin
+    if (source.publish) begin
       beat_final = (pub_level_r == LAST_LEVEL);
       beat_event.opcode = EV_RESYNC;
       beat_event.level = pub_level_r;
-      beat_event.qty = pub_qty_r[head.event_data.side][pub_level_r];
-      beat_seq = beat_final ? head.seq : pub_seq_r;
-      beat_last = head.last && beat_final;
-      beat_pub_end = beat_final && (head.event_data.side == SIDE_ASK);
+      if (!beat_final) begin
+        beat_event.qty = pub_qty_r[source.event_data.side][pub_level_r];
+        beat_seq = pub_seq_r;
+      end
+      beat_last = source.last && beat_final;
+      beat_pub_end = (pub_level_r == LAST_LEVEL - 1) && (source.event_data.side == SIDE_ASK);
     end
   end
 
   // Output register
   logic   out_valid_r;
   logic   out_final_r;
-  logic   out_pub_end_r;
   event_t out_event_r;
   seq_t   out_seq_r;
   logic   out_last_r;
@@ -202,7 +220,7 @@ module tio_obb_egress
   assign out_ready = !out_valid_r || i_m_tready;
   assign load = out_ready && beat_valid;
   assign handshake = out_valid_r && i_m_tready;
-  assign serialize = load && !fifo_empty && head.publish;
+  assign serialize = load && source.publish;
   assign pop = load && !fifo_empty && beat_final;
   assign fifo_write = push && !(bypass && out_ready);
 
@@ -234,13 +252,11 @@ module tio_obb_egress
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r   <= 1'b0;
-      out_final_r   <= 1'b0;
-      out_pub_end_r <= 1'b0;
+      out_valid_r <= 1'b0;
+      out_final_r <= 1'b0;
     end else if (out_ready) begin
-      out_valid_r   <= beat_valid;
-      out_final_r   <= beat_valid && beat_final;
-      out_pub_end_r <= beat_valid && beat_pub_end;
+      out_valid_r <= beat_valid;
+      out_final_r <= beat_valid && beat_final;
     end
   end
 
@@ -269,6 +285,8 @@ module tio_obb_egress
   assign o_m_tlast  = out_last_r;
 
   // Credits, publish end and event count
+  // The publish end is reported when the ask side's level 14 moves to the
+  // output register, which is the last read of the publish buffers.
   logic [1:0] credit_r;
   logic       pub_done_r;
   logic       event_count_r;
@@ -280,7 +298,7 @@ module tio_obb_egress
       event_count_r <= 1'b0;
     end else begin
       credit_r <= 2'(retire_on_arrival) + 2'(handshake && out_final_r);
-      pub_done_r <= handshake && out_pub_end_r;
+      pub_done_r <= load && beat_pub_end;
       event_count_r <= handshake;
     end
   end
@@ -306,8 +324,8 @@ module tio_obb_egress
       pub_busy_r <= '0;
     end else begin
       owed_r <= owed_r + owed_t'(i_res_valid) - owed_t'(o_credit);
-      if (pop && head.publish) begin
-        pub_busy_r[head.event_data.side] <= 1'b0;
+      if (load && source.publish && (pub_level_r == LAST_LEVEL - 1)) begin
+        pub_busy_r[source.event_data.side] <= 1'b0;
       end
       if (i_res_valid && i_res.publish) begin
         pub_busy_r[i_res.event_data.side] <= 1'b1;
@@ -358,7 +376,8 @@ module tio_obb_egress
 
   a_publish_level_in_publish :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pub_level_r != '0 |-> !fifo_empty && head.publish);
+    pub_level_r != '0 |-> (!fifo_empty && head.publish) || (fifo_empty && hold_valid_r
+    && hold_r.publish));
 
   c_close_replaces_seq :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) close_only && hold_valid_r);
@@ -369,6 +388,9 @@ module tio_obb_egress
   c_publish_closed_late :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     close_only && hold_valid_r && hold_r.publish);
+
+  c_publish_peek :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) load && peek);
 
   c_fifo_full :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) fill_r == fill_t'(FIFO_DEPTH));
