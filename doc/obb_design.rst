@@ -207,8 +207,10 @@ Egress to ingress
 ``o_credit`` returns credits as results retire: a result without an event or
 publish when it arrives, any other when its last event has left the FIFO or
 the hold register. The egress can store ``EGRESS_CREDITS`` results.
-``o_pub_done`` pulses when the 32nd event of a PUBLISH has left the
-serializer.
+``o_pub_done`` pulses when the 31st event of a PUBLISH has left the
+serializer. The 32nd travels with its own quantity and needs no buffer, so it
+can stay held as the newest event of an open packet while the next PUBLISH
+starts.
 
 Windows and recovery
 ~~~~~~~~~~~~~~~~~~~~
