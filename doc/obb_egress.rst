@@ -18,9 +18,10 @@ Results and items
 
 We call whatever the egress keeps for one result an item: one event, or one
 side of a publish. An item holds the event fields, ``last`` and the ``SEQ`` of
-its final event. For a plain event that is the event's own ``SEQ``. For a
-publish item the other fifteen events take the publish's ``SEQ`` from a
-separate register, as explained under Publish below.
+its final event. For a plain event that is the event's own ``SEQ``. A publish
+item also keeps the quantity of its level 15, and its other fifteen events
+take their quantities and ``SEQ`` from separate registers, as explained under
+Publish below.
 
 .. list-table::
    :header-rows: 1
@@ -80,8 +81,8 @@ FIFO and output register
 
 The FIFO holds ``EGRESS_CREDITS`` (12) items in flops, with a read and a write
 pointer and a fill count. The output register holds one event, its ``SEQ``
-and ``TLAST``, and two flags that say whether the event is the final one of
-its item and whether it ends a publish. ``o_m_tdata`` is assembled from these
+and ``TLAST``, and a flag that says whether the event is the final one of its
+item. ``o_m_tdata`` is assembled from these
 flops with every unlisted bit at zero, and ``o_m_tlast`` is a flop.
 ``o_m_tvalid`` is its flop ANDed with ``i_rst_n``, so it is low from the first
 cycle of a reset.
@@ -90,7 +91,9 @@ The output register loads whenever it is empty or its event is taken, so one
 event can leave every cycle while ``i_m_tready`` is high. Its source is the
 FIFO's head. When the FIFO is empty, an event item that is pushed in the same
 cycle is loaded straight into the output register instead of into the FIFO.
-Publish items always go through the FIFO.
+Publish items go through the FIFO, except that a held publish item sends its
+first fifteen events from the hold register while the FIFO is empty (see
+Publish).
 
 Latency
 ~~~~~~~
@@ -114,15 +117,24 @@ that level from the side's buffer. ``pub_level_r`` counts 0 to 15, and the
 item leaves the FIFO with level 15. The instrument and side come from the
 result's ``event_data``.
 
-Levels 0 to 14 carry ``pub_seq_r``. Level 15 carries the item's own ``SEQ``,
-which is the publish's unless a later result without an event closed the
-packet on it. Only one PUBLISH is in flight at a time (the ingress waits for
-``o_pub_done``), so one buffer per side and one ``SEQ`` register are enough.
-The bid side may still be sending when the ask result arrives, which is why
-the sides have separate buffers.
+Levels 0 to 14 carry ``pub_seq_r``. Level 15 carries the quantity and the
+``SEQ`` kept in the item. Its ``SEQ`` is the publish's unless a later result
+without an event closed the packet on it. Only one PUBLISH is in flight at a
+time (the ingress waits for ``o_pub_done``), so one buffer per side and one
+``SEQ`` register are enough. The bid side may still be sending when the ask
+result arrives, which is why the sides have separate buffers.
 
-``o_pub_done`` pulses in the cycle after the ask side's level 15 event is
-taken on the stream.
+Level 15 of the ask side is the newest event of the PUBLISH, so the packet
+rule can hold it until the packet's next event, and that event may come from
+the next PUBLISH. The ingress must therefore be free to start that PUBLISH
+while level 15 is still held. Two things make this work. While the FIFO is
+empty, a held publish item sends levels 0 to 14 straight from the hold
+register (``pub_level_r`` then stops at 15 until the item is released). And
+``o_pub_done`` pulses in the cycle after the ask side's level 14 moves to the
+output register, which is the last read of the publish buffers and of
+``pub_seq_r``. For example, a packet of two PUBLISHes sends the first one's
+bid side and ask levels 0 to 14, pulses ``o_pub_done``, and sends the first
+ask level 15 only when the second PUBLISH's bid result releases it.
 
 Credits
 -------
@@ -145,7 +157,7 @@ Reset
 -----
 
 The hold, FIFO and output control flops, the publish level and the credit,
-publish-end and event count outputs are reset. The item payloads, the publish
+publish end and event count outputs are reset. The item payloads, the publish
 buffers and the output event fields are not, because they are only read
 behind a valid flag or a fill count. Results and events in the unit at the
 reset are lost, as the specification says.
@@ -163,15 +175,17 @@ We synthesized the unit alone at the slow corner, with every input arriving
      - Registers
      - Area
      - Worst slack
-   * - 7,127
-     - 1,958
-     - 1,046 um²
-     - 36 ps
+   * - 7,208
+     - 1,917
+     - 1,045 um²
+     - 76 ps
 
-The registers are mostly the FIFO (12 x 89 bits) and the publish buffers (640
-bits). The worst path runs from ``i_res`` through the hold decision and the
-push select to the FIFO's write data. It has about 1.5 ns of logic, so it
-meets the clock as long as the level book drives its result from flops.
+The registers are mostly the FIFO (12 x 89 bits) and the publish buffers.
+Level 15 of each buffer is never read, because it travels in the item, and
+synthesis removes it. The worst paths run from ``i_res`` through the hold
+decision to the FIFO's fill count and write data. They have about 1.4 ns of
+logic, so they meet the clock as long as the level book drives its result
+from flops.
 
 Ports
 -----
@@ -194,7 +208,8 @@ Ports
      - Credits given back to the ingress, 0 to 2 per cycle
    * - ``o_pub_done``
      - out
-     - Pulse when the 32nd event of a PUBLISH has been taken
+     - Pulse when the 31st event of a PUBLISH has moved to the output
+       register
    * - ``o_event_count``
      - out
      - Pulse per event taken, for the ``EVENTS`` counter
@@ -233,10 +248,10 @@ Registers
      - 640, 48
      - none
      - Publish quantities of both sides, and the publish's ``SEQ``
-   * - ``out_valid_r``, ``out_final_r``, ``out_pub_end_r``
+   * - ``out_valid_r``, ``out_final_r``
      - 1 each
      - 0
-     - Output event valid, final event of its item, last event of a publish
+     - Output event valid, and final event of its item
    * - ``out_event_r``, ``out_seq_r``, ``out_last_r``
      - 39, 48, 1
      - none
@@ -257,4 +272,4 @@ credits we count the results received less the credits given back, and check
 that this equals the items in the unit plus the credits on ``o_credit``, and
 that it never exceeds ``EGRESS_CREDITS``. A publish result must also find its
 side's buffer free, and ``pub_level_r`` is zero unless a publish item is at
-the FIFO head.
+the FIFO head, or held while the FIFO is empty.
