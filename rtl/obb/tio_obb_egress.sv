@@ -157,13 +157,22 @@ module tio_obb_egress
   logic   serialize;
 
   assign fifo_empty = (fill_r == '0);
-  assign head = fifo_r[rd_ptr_r];
+  // The FIFO is not a power of two deep, so the head is a select over the
+  // entries rather than an index that could pass the end.
+  always_comb begin
+    head = fifo_r[0];
+    for (int i = 1; i < FIFO_DEPTH; i++) begin
+      if (rd_ptr_r == ptr_t'(i)) begin
+        head = fifo_r[i];
+      end
+    end
+  end
   assign bypass = fifo_empty && push && !push_entry.publish;
 
   // A held publish item sends its first fifteen events from the hold register
   // while the FIFO is empty. Only its level 15 waits for the packet rule, so
   // that a second PUBLISH in the same packet can start.
-  assign peek = fifo_empty && hold_valid_r && hold_r.publish && (pub_level_r != LAST_LEVEL);
+  assign peek   = fifo_empty && hold_valid_r && hold_r.publish && (pub_level_r != LAST_LEVEL);
 
   function automatic ptr_t next_ptr(ptr_t ptr);
     return (ptr == ptr_t'(FIFO_DEPTH - 1)) ? '0 : ptr + ptr_t'(1);
