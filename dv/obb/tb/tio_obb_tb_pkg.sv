@@ -630,6 +630,23 @@ package tio_obb_tb_pkg;
       end while (status[0] !== 1'b0);
     endtask
 
+    // As settle, but gives up after the given cycles and returns the events
+    // that the model still owes
+    task automatic settle_within(
+      input  int unsigned limit,
+      output int unsigned owed
+    );
+      cycles(SETTLE_CYCLES);
+      for (int unsigned index = 0; index < limit; index++) begin
+        owed = tio_obb_model_events_owed();
+        if (owed == 0 && msgs.items.size() == 0 && !msgs.busy) begin
+          return;
+        end
+        @(posedge clock_vif.i_clk);
+      end
+      owed = tio_obb_model_events_owed() + msgs.items.size() + 32'(msgs.busy);
+    endtask
+
     task automatic drain();
       sink.ready_percent = 100;
       sink.stall_period  = 0;

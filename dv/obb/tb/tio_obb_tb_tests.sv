@@ -262,6 +262,9 @@ package tio_obb_tb_test_pkg;
       input int unsigned instr,
       input side_e       side
     );
+      if (!mid.exists(instr)) begin
+        mid[instr] = 100_000;
+      end
       if ($urandom_range(15, 0) == 0) begin
         mid[instr] = $urandom_range(1, 0) ? mid[instr] + 1 : mid[instr] - 1;
       end
@@ -315,7 +318,10 @@ package tio_obb_tb_test_pkg;
       input longint unsigned order_id,
       input live_t           item
     );
-      live[order_id]  = item;
+      live[order_id] = item;
+      if (!by_instr.exists(item.instr)) begin
+        by_instr[item.instr] = {};
+      end
       place[order_id] = by_instr[item.instr].size();
       by_instr[item.instr].push_back(order_id);
     endfunction
@@ -511,15 +517,15 @@ package tio_obb_tb_test_pkg;
       stop          = 1'b0;
     endfunction
 
-    // A PUBLISH of every instrument of the feed
+    // A PUBLISH of every instrument of the feed, each closing its packet
     task automatic build_all();
       for (int unsigned index = 0; index < instruments; index++) begin
         publish(first_instr + index);
+        flush();
         if (index % 16 == 15) begin
           e.msgs.wait_below(8);
         end
       end
-      flush();
       e.settle();
     endtask
   endclass
@@ -546,6 +552,7 @@ package tio_obb_tb_test_pkg;
       test_clear_list            clear_list = new();
       test_back_to_back          back_to_back = new();
       test_publish_clear_traffic publish_clear_traffic = new();
+      test_publish_packets       publish_packets = new();
       test_clear_all             clear_all = new();
       test_windows_traffic       windows_traffic = new();
       test_backpressure          backpressure_random = new("backpressure_random", 40, 0, 0);
@@ -561,7 +568,7 @@ package tio_obb_tb_test_pkg;
 
       tests = '{smoke, opcodes, level_cases, full_row, modify_exhaustion, errors_order,
                 errors_level, malformed, unbuilt_errors, recovery_overflow, clear_list,
-                back_to_back, publish_clear_traffic, clear_all, windows_traffic,
+                back_to_back, publish_clear_traffic, publish_packets, clear_all, windows_traffic,
                 backpressure_random, backpressure_long, reset_traffic, registers, random_feed,
                 throughput, latency, capacity_random, capacity_sequential, recovery_burst};
     end

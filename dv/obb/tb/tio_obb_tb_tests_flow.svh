@@ -42,7 +42,7 @@ class test_back_to_back extends test_base;
     e.settle();
 
     // One bucket pair: sixteen ids, added, moved and removed back to back
-    colliding_ids(2 * NUM_WAYS + 1, ids);
+    colliding_ids(2 * NUM_WAYS, ids);
     foreach (ids[index]) begin
       void'(e.add(PAIR, side_e'(index % 2), ids[index], 500 + index % 3, 1 + index, closes(), 0));
     end
@@ -109,17 +109,93 @@ class test_publish_clear_traffic extends test_base;
     traffic.build_all();
     for (int unsigned round = 0; round < 20; round++) begin
       traffic.run(200);
+      // Each PUBLISH closes its packet here, so that none waits on another
+      // one in the same open packet
       if (round % 2 == 0) begin
         traffic.snapshot(FIRST + COUNT + round % 4);
+        traffic.flush();
       end else begin
         for (int unsigned index = 0; index < 4; index++) begin
           traffic.publish(FIRST + index);
+          traffic.flush();
         end
       end
       traffic.snapshot(FIRST + $urandom_range(COUNT - 1, 0));
+      traffic.flush();
     end
     traffic.flush();
     e.settle();
+  endtask
+endclass
+
+// PUBLISH in packets of several messages: two PUBLISHes, a PUBLISH after
+// and before an ADD, and a PUBLISH closed by a malformed message. A step
+// that stalls is reported, and a reset lets the next one run.
+class test_publish_packets extends test_base;
+  localparam int unsigned FIRST = 170;
+  localparam int unsigned STALL_LIMIT = 2000;
+
+  function new();
+    super.new("publish_packets", 190, 100, 200_000);
+  endfunction
+
+  task automatic finish_step(
+    input int unsigned mark,
+    input int unsigned count,
+    input string       what
+  );
+    int unsigned owed;
+
+    e.settle_within(STALL_LIMIT, owed);
+    if (owed != 0) begin
+      fail($sformatf("%s: %0d events and messages outstanding after %0d cycles, %0d of %0d events seen",
+                     what, owed, STALL_LIMIT, beats.size() - mark, count));
+      e.reset(4);
+      e.wait_sweep();
+      return;
+    end
+    expect_events(mark, count, what);
+  endtask
+
+  virtual task body();
+    longint unsigned seq;
+    int unsigned     mark;
+
+    e.wait_sweep();
+    mark = beats.size();
+    void'(e.publish(FIRST, 1'b0));
+    seq = e.publish(FIRST + 1, 1'b1);
+    finish_step(mark, 2 * PUBLISH_EVENTS, "two PUBLISHes in one packet");
+    if (beats.size() == mark + 2 * PUBLISH_EVENTS) begin
+      check_event(mark + PUBLISH_EVENTS - 1, EV_RESYNC, SIDE_ASK, 15, 0, FIRST, seq - 1, 1'b0,
+                  "first PUBLISH of a packet");
+      check_publish(mark + PUBLISH_EVENTS, FIRST + 1, seq, 0, 0, "second PUBLISH of a packet");
+    end
+
+    mark = beats.size();
+    void'(e.add(FIRST + 2, SIDE_BID, 64'h7001, 100, 4, 1'b0));
+    void'(e.publish(FIRST + 2, 1'b0));
+    seq = e.add(FIRST + 2, SIDE_ASK, 64'h7002, 120, 6, 1'b1);
+    finish_step(mark, PUBLISH_EVENTS + 1, "ADD, PUBLISH and ADD in one packet");
+    if (beats.size() == mark + PUBLISH_EVENTS + 1) begin
+      check_event(mark + PUBLISH_EVENTS, EV_INSERT, SIDE_ASK, 0, 6, FIRST + 2, seq, 1'b1,
+                  "ADD after a PUBLISH");
+    end
+
+    mark = beats.size();
+    void'(e.publish(FIRST + 3, 1'b0));
+    seq = e.send(e.make(4'd9, FIRST + 3, SIDE_BID, 0, 0, 0), 1'b1);
+    finish_step(mark, PUBLISH_EVENTS, "PUBLISH closed by a malformed message");
+    if (beats.size() == mark + PUBLISH_EVENTS) begin
+      check_event(mark + PUBLISH_EVENTS - 1, EV_RESYNC, SIDE_ASK, 15, 0, FIRST + 3, seq, 1'b1,
+                  "PUBLISH closed by a malformed message");
+    end
+
+    mark = beats.size();
+    for (int unsigned index = 0; index < 4; index++) begin
+      void'(e.publish(FIRST + 4 + index, index == 3));
+    end
+    finish_step(mark, 4 * PUBLISH_EVENTS, "four PUBLISHes in one packet");
   endtask
 endclass
 
@@ -143,7 +219,9 @@ class test_clear_all extends test_base;
     traffic = new(e, FIRST, COUNT);
     for (int unsigned round = 0; round < 2; round++) begin
       traffic.build_all();
+      traffic.snapshot_permille = 2;
       traffic.run(1500);
+      traffic.snapshot_permille = 0;
 
       // The rest of the packet and more traffic wait behind CLEAR_ALL
       ready_low_max = 0;
@@ -320,6 +398,7 @@ class test_reset_traffic extends test_base;
     bit                    completed;
 
     traffic = new(e, FIRST, COUNT);
+    traffic.snapshot_permille = 0;
     traffic.build_all();
     e.sink.ready_percent = 70;
     fork

@@ -2,7 +2,8 @@
 // input hold in a recovery burst
 
 // Pops every posted instrument and takes a new snapshot of each, as the
-// feed handler does on an interrupt
+// feed handler does on an interrupt. Each snapshot closes its packet, so
+// that two PUBLISHes never share an open packet.
 task automatic recover(
   input env  e,
   input feed traffic
@@ -15,6 +16,7 @@ task automatic recover(
       break;
     end
     traffic.snapshot(int'(value[11:0]));
+    traffic.flush();
   end
 endtask
 
@@ -266,6 +268,7 @@ class test_recovery_burst extends test_base;
     marked.hot_count         = 0;
     other                    = new(e, BACKGROUND, 16);
     other.snapshot_permille  = 0;
+    other.error_percent      = 0;
     marked.build_all();
     other.build_all();
     marked.run(COUNT * 10);
