@@ -331,7 +331,9 @@ same message, for example the delete of a MODIFY's remove step.
 
 CLEAR empties both sides (N = D = 0), drops every order of the instrument,
 sets unbuilt and clears marked and posted. It makes no event. PUBLISH clears
-unbuilt and sends 32 events with opcode resync, all with the PUBLISH's
+unbuilt, judges exhaustion of both sides (an exhausted side counts
+``EXHAUSTED`` once and marks the instrument, which is now built), and sends
+32 events with opcode resync, all with the PUBLISH's
 ``SEQ``: levels 0 to 15 of the bid side, then levels 0 to 15 of the ask side,
 each with the level's quantity saturated to 20 bits, or 0 beyond N. A feed
 handler brackets an instrument's snapshot with CLEAR and PUBLISH.
@@ -402,14 +404,18 @@ these stalls:
 * A CLEAR waits while the clear list is full (16 instruments) or while its
   instrument already has three older epochs on the list. An entry leaves the
   list one sweep round after its instrument's latest CLEAR. A round steps
-  through every bucket pair and takes at most 32 x ``BUCKETS`` cycles
-  (131,072 at the default size), because the sweep makes a step at least
-  every 16 slots. Under random traffic a round takes about 2 to 3 x
-  ``BUCKETS`` cycles. A CLEAR is therefore held at most 32 x ``BUCKETS``
-  cycles.
+  through every bucket pair. While a CLEAR waits, every slot is a
+  maintenance slot and the sweep steps in each, so a CLEAR is held at most
+  2 x ``BUCKETS`` + 64 cycles (8,256 at the default size). Under random
+  traffic a round takes about 2 to 3 x ``BUCKETS`` cycles, and at most
+  64 x ``BUCKETS`` cycles whatever the traffic, because the sweep makes a
+  step at least every 32 slots.
 * A PUBLISH waits until the previous PUBLISH's 32 events have left the
   publish serializer. The last of them can still be held as the newest event
   of an open packet.
+* The 32 events of a PUBLISH hold the output for 32 cycles, so the slots
+  that follow it can wait for room in the output buffer, up to eight slots
+  for each PUBLISH.
 * When the output stalls, the block stops starting slots once its output
   buffer cannot take the events of every slot in flight, and the input
   stops soon after. No event is lost.
@@ -437,7 +443,9 @@ has ended.
 A CLEAR_ALL is counted when accepted. It waits until every earlier message's
 slots have been through the level book, closes its packet if it carries
 ``i_s_tlast``, then empties the clear list and the recovery FIFO and sweeps
-the memories as after reset, with ``o_s_tready`` low. Events of earlier
+the memories as after reset, with ``o_s_tready`` low. No slot starts from its
+own until the sweep ends, so a window write that waits meanwhile completes
+after the sweep. Events of earlier
 messages still leave. Counters and ``CTRL`` keep their values.
 
 Registers
@@ -579,8 +587,9 @@ point and of none after it, and never part of a MODIFY or PUBLISH. That point
 is no later than the write's completion. It is no earlier than the write's
 setup cycle less the messages that still wait in the input buffer, which
 holds at most two, so the copy can miss at most the two newest messages
-accepted before the setup cycle. While the stream runs, a window write completes within 64
-cycles of its setup cycle, or later if it comes during the memory sweep.
+accepted before the setup cycle. While the stream runs, a window write
+completes within 64 cycles of its setup cycle, or later if it meets the
+memory sweep after reset or a CLEAR_ALL.
 
 Requests that meet
 ------------------
@@ -588,8 +597,12 @@ Requests that meet
 * Messages on one order, bucket, row or instrument, however close, take
   effect one after another in stream order.
 * A window copy and messages on the same side: see Windows.
-* A recovery pop and a post in the same cycle both take effect. A read of an
-  empty FIFO returns 0 even when a post lands in the same cycle.
+* A recovery pop and a post try in the same cycle: the try sees the FIFO as
+  it was before the pop, so a try that meets the pop of a full FIFO counts
+  ``RECOVERY_OVERFLOW``, and a read of an empty FIFO returns 0 even when a
+  post lands in the same cycle. Otherwise both take effect.
+* A ``RECOVERY`` read in the cycle of a CLEAR_ALL's flush: the order is free
+  (it returns 0 or the entry it pops, and the FIFO is empty afterwards).
 * A counter read and an event in the same cycle: the order is free.
 * A reset during a window write ends the access without ``o_pready``. The
   master must start it again after reset.
