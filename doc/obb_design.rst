@@ -255,6 +255,22 @@ sweep has been once round since the entry's latest CLEAR. Message slots also
 clear dead ways in every bucket they write back, and ADD takes dead ways as
 free.
 
+The sweep and the message slots meet on buckets and on the list, and these
+rules keep them apart:
+
+* Every slot forwards from both writes of the slot before it, the message
+  write and the sweep write, because a maintenance slot's sweep step can
+  read a bucket that the message slot before it writes one cycle later.
+* A sweep step never uses a tile that the same slot's message or order
+  window lookup reads, so a tile sees one access a cycle.
+* A list entry leaves only after the write-back of its round's last step,
+  and its round starts at the first sweep read that sees the entry.
+* A CLEAR's list update is seen by the next slot, both by its tag compare
+  and by ``o_clear_ok``, which counts a CLEAR in flight. A CLEAR that meets
+  its entry's leave restarts the entry.
+* For the slot's own instrument, a way whose epoch is not the current epoch
+  (after forwarding) is dead, whatever the list says.
+
 Level book
 ----------
 
