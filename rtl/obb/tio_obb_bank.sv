@@ -58,6 +58,8 @@ module tio_obb_bank
   logic [TILES-1:0][WIDTH-1:0] ram_wdata;
   logic [TILES-1:0][WIDTH-1:0] ram_rdata;
 
+  logic init_valid_r;
+  logic [INIT_ADDR_W-1:0] init_addr_r;
   logic init_hit;
   logic [BUCKET_BITS-1:0] init_bucket;
 
@@ -66,9 +68,19 @@ module tio_obb_bank
   logic [WIDTH-1:0] read_word;
   logic [WIDTH-1:0] sweep_word;
 
-  // Tile ports
-  assign init_hit = i_init_valid && (32'(i_init_addr) < BUCKETS);
-  assign init_bucket = BUCKET_BITS'(i_init_addr);
+  // Tile ports. The sweep after reset reaches every tile, so its inputs are
+  // registered first to keep their fan-out off the slot's timing.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      init_valid_r <= 1'b0;
+    end else begin
+      init_valid_r <= i_init_valid;
+    end
+    init_addr_r <= i_init_addr;
+  end
+
+  assign init_hit = init_valid_r && (32'(init_addr_r) < BUCKETS);
+  assign init_bucket = BUCKET_BITS'(init_addr_r);
 
   always_comb begin
     for (int tile = 0; tile < TILES; tile++) begin
@@ -157,7 +169,7 @@ module tio_obb_bank
 
   a_no_access_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_init_valid |-> !(i_read || i_write || i_sweep_read || i_sweep_write));
+    i_init_valid || init_valid_r |-> !(i_read || i_write || i_sweep_read || i_sweep_write));
   a_read_write_tiles :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_read && i_write |-> read_tile != write_tile);

@@ -60,7 +60,6 @@ module tio_obb_orders
   typedef logic [TAG_W-1:0] tag_t;
   typedef logic [EPOCH_ADDR_W-1:0] epoch_addr_t;
   typedef logic [EPOCH_WORD_W-1:0] epoch_word_t;
-  typedef logic [WAY_W-1:0] way_index_t;
   typedef logic [WAY_COUNT_W-1:0] way_count_t;
   typedef logic [NUM_WAYS-1:0] way_mask_t;
   typedef logic [CLEAR_LIST_DEPTH-1:0] entry_mask_t;
@@ -117,15 +116,8 @@ module tio_obb_orders
     return count;
   endfunction
 
-  function automatic way_index_t lowest_way(input way_mask_t mask);
-    way_index_t index;
-    index = '0;
-    for (int way = NUM_WAYS - 1; way >= 0; way--) begin
-      if (mask[way]) begin
-        index = way_index_t'(way);
-      end
-    end
-    return index;
+  function automatic way_mask_t lowest_one(input way_mask_t mask);
+    return mask & (~mask + 1'b1);
   endfunction
 
   // Slot kinds
@@ -150,8 +142,10 @@ module tio_obb_orders
   epoch_word_t                            s2_epoch_word_r;
   epoch_t                                 s2_epoch_r;
   way_mask_t                              s2_live_r            [NUM_BANKS];
-  way_mask_t                              s2_tag_match_r       [NUM_BANKS];
-  way_mask_t                              s2_instr_match_r     [NUM_BANKS];
+  way_mask_t                              s2_match_any_r       [NUM_BANKS];
+  way_mask_t                              s2_match_instr_r     [NUM_BANKS];
+  way_mask_t                              s2_place_r           [NUM_BANKS];
+  logic                                   s2_table_full_r;
 
   // Bucket words. The register holds the read word from S+1 to S+2 and the
   // new word from S+2 to the write in S+3, which the two-cycle slot spacing
@@ -208,19 +202,15 @@ module tio_obb_orders
   logic                                   sweep_write_r        [NUM_BANKS];
 
   // Decision in S+2
-  way_mask_t                              match_any            [NUM_BANKS];
-  way_mask_t                              match_instr          [NUM_BANKS];
+  way_mask_t                              read_match_any       [NUM_BANKS];
+  way_mask_t                              read_match_instr     [NUM_BANKS];
+  way_mask_t                              read_first_free      [NUM_BANKS];
+  way_count_t                             read_live_count      [NUM_BANKS];
+  logic                                   read_insert_bank;
   logic                                   found;
   logic                                   found_any;
-  logic                                   found_bank;
-  way_index_t                             found_way;
   way_t                                   found_entry;
-  logic                                   found_any_bank;
-  way_index_t                             found_any_way;
-  way_count_t                             live_count           [NUM_BANKS];
-  logic                                   insert_bank;
-  logic                                   table_full;
-  way_index_t                             insert_way;
+  way_t                                   found_any_entry;
   op_t                                    op_nxt;
   logic          [NUM_ORDER_COUNTERS-1:0] count_nxt;
   order_info_t                            order_info_nxt;
@@ -391,6 +381,21 @@ module tio_obb_orders
     end
   end
 
+  // Tags, instruments and the insert choice of the read words
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        read_match_any[bank][way] = read_live[bank][way]
+            && read_bucket[bank][way].tag == s1_tag_r[bank];
+        read_match_instr[bank][way] = read_match_any[bank][way]
+            && read_bucket[bank][way].instr == s1_slot_r.instr;
+      end
+      read_live_count[bank] = count_ways(read_live[bank]);
+      read_first_free[bank] = lowest_one(~read_live[bank]);
+    end
+    read_insert_bank = read_live_count[1] < read_live_count[0];
+  end
+
   // Stage S+1: compare
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -404,36 +409,38 @@ module tio_obb_orders
       s2_slot_r <= s1_slot_r;
       s2_epoch_addr_r <= s1_epoch_addr_r;
       s2_epoch_word_r <= epoch_word;
+      s2_table_full_r <= read_live_count[read_insert_bank] == way_count_t'(NUM_WAYS);
       s2_epoch_r <= epoch_word[EPOCH_SEL_W'(s1_slot_r.instr)*EPOCH_W+:EPOCH_W];
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         s2_bucket_r[bank] <= s1_bucket_r[bank];
         s2_tag_r[bank] <= s1_tag_r[bank];
         for (int way = 0; way < NUM_WAYS; way++) begin
           s2_live_r[bank][way] <= read_live[bank][way];
-          s2_tag_match_r[bank][way] <= read_bucket[bank][way].tag == s1_tag_r[bank];
-          s2_instr_match_r[bank][way] <= read_bucket[bank][way].instr == s1_slot_r.instr;
+          s2_match_any_r[bank][way] <= read_match_any[bank][way];
+          s2_match_instr_r[bank][way] <= read_match_instr[bank][way];
+          s2_place_r[bank][way] <= read_first_free[bank][way] && (bank == int'(read_insert_bank));
         end
       end
     end
   end
 
-  // Stage S+2: decide
+  // Stage S+2: decide. The match vectors hold one bit at most, so the way is
+  // picked by AND-OR rather than by an index.
   always_comb begin
+    found = |{s2_match_instr_r[1], s2_match_instr_r[0]};
+    found_any = |{s2_match_any_r[1], s2_match_any_r[0]};
+    found_entry = '0;
+    found_any_entry = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      match_any[bank]   = s2_live_r[bank] & s2_tag_match_r[bank];
-      match_instr[bank] = match_any[bank] & s2_instr_match_r[bank];
-      live_count[bank]  = count_ways(s2_live_r[bank]);
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (s2_match_instr_r[bank][way]) begin
+          found_entry |= bucket_r[bank][way];
+        end
+        if (s2_match_any_r[bank][way]) begin
+          found_any_entry |= bucket_r[bank][way];
+        end
+      end
     end
-    found = |{match_instr[1], match_instr[0]};
-    found_bank = |match_instr[1];
-    found_way = lowest_way(match_instr[found_bank]);
-    found_entry = bucket_r[found_bank][found_way];
-    found_any = |{match_any[1], match_any[0]};
-    found_any_bank = |match_any[1];
-    found_any_way = lowest_way(match_any[found_any_bank]);
-    insert_bank = live_count[1] < live_count[0];
-    table_full = live_count[insert_bank] == way_count_t'(NUM_WAYS);
-    insert_way = lowest_way(~s2_live_r[insert_bank]);
   end
 
   always_comb begin
@@ -468,7 +475,7 @@ module tio_obb_orders
         if (found_any) begin
           op.kind = OP_MARK;
           count_nxt[CNT_DUPLICATE-CNT_DUPLICATE] = 1'b1;
-        end else if (table_full) begin
+        end else if (s2_table_full_r) begin
           op.kind = OP_MARK;
           count_nxt[CNT_FULL-CNT_DUPLICATE] = 1'b1;
         end else begin
@@ -565,11 +572,11 @@ module tio_obb_orders
         op.book = s2_slot_r.book;
         if (s2_slot_r.order && found_any) begin
           order_info_nxt.found = 1'b1;
-          order_info_nxt.bank  = found_any_bank;
-          order_info_nxt.side  = bucket_r[found_any_bank][found_any_way].side;
-          order_info_nxt.instr = bucket_r[found_any_bank][found_any_way].instr;
-          order_info_nxt.price = bucket_r[found_any_bank][found_any_way].price;
-          order_info_nxt.qty   = bucket_r[found_any_bank][found_any_way].qty;
+          order_info_nxt.bank  = |s2_match_any_r[1];
+          order_info_nxt.side  = found_any_entry.side;
+          order_info_nxt.instr = found_any_entry.instr;
+          order_info_nxt.price = found_any_entry.price;
+          order_info_nxt.qty   = found_any_entry.qty;
         end
       end
     endcase
@@ -577,32 +584,32 @@ module tio_obb_orders
 
     // New buckets, with every dead way freed on the way back
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      bucket_nxt[bank] = bucket_r[bank];
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        bucket_nxt[bank][way].valid = s2_live_r[bank][way];
-      end
       write_nxt[bank] = s2_banks_r && s2_slot_r.kind != SLOT_MAINT &&
           (|(way_valid(bucket_r[bank]) & ~s2_live_r[bank]));
-    end
-    if (change_way) begin
-      bucket_nxt[found_bank][found_way] = changed;
-      write_nxt[found_bank] = 1'b1;
-    end
-    if (remove_way) begin
-      bucket_nxt[found_bank][found_way].valid = 1'b0;
-      write_nxt[found_bank] = 1'b1;
-    end
-    if (place_way) begin
-      bucket_nxt[insert_bank][insert_way] = '{
-          tag: s2_tag_r[insert_bank],
-          instr: s2_slot_r.instr,
-          side: s2_slot_r.side,
-          price: s2_slot_r.price,
-          qty: s2_slot_r.qty,
-          epoch: s2_epoch_r,
-          valid: 1'b1
-      };
-      write_nxt[insert_bank] = 1'b1;
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        bucket_nxt[bank][way] = bucket_r[bank][way];
+        bucket_nxt[bank][way].valid = s2_live_r[bank][way];
+        if (s2_match_instr_r[bank][way] && change_way) begin
+          bucket_nxt[bank][way] = changed;
+          write_nxt[bank] = 1'b1;
+        end
+        if (s2_match_instr_r[bank][way] && remove_way) begin
+          bucket_nxt[bank][way].valid = 1'b0;
+          write_nxt[bank] = 1'b1;
+        end
+        if (s2_place_r[bank][way] && place_way) begin
+          bucket_nxt[bank][way] = '{
+              tag: s2_tag_r[bank],
+              instr: s2_slot_r.instr,
+              side: s2_slot_r.side,
+              price: s2_slot_r.price,
+              qty: s2_slot_r.qty,
+              epoch: s2_epoch_r,
+              valid: 1'b1
+          };
+          write_nxt[bank] = 1'b1;
+        end
+      end
     end
   end
 
@@ -739,7 +746,7 @@ module tio_obb_orders
   assign sweep_write_tile = tile_of(sweep_write_pair_r);
   assign sweep_on_slot_tile = (write_r[0] && write_tile[0] == sweep_write_tile)
       || (write_r[1] && write_tile[1] == sweep_write_tile);
-  assign id_matches = $countones({match_any[1], match_any[0]});
+  assign id_matches = $countones({s2_match_any_r[1], s2_match_any_r[0]});
 
   a_even_slot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1132,8 +1132,9 @@ module tb_orders_core
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
     end
-    $fatal(1, "TEST FAILED with %0d errors", errors);
   end
 
 endmodule
