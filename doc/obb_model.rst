@@ -62,6 +62,13 @@ none for CLEAR, CLEAR_ALL and malformed messages. Exhaustion is judged in the
 last slot of a message, and a marking there turns every event of the message
 into resync.
 
+A PUBLISH clears unbuilt in its first slot and judges each side in the slot
+of that side, bid first. An exhausted side counts ``EXHAUSTED`` and marks the
+instrument, which is built by then, so the post is tried in that slot. For
+example, a snapshot that leaves the bid side with 15 levels and one deep
+order gives ``EXHAUSTED`` once while it is built (unbuilt, no marking) and
+once more at the PUBLISH, which posts the instrument from its bid slot.
+
 Events of an unbuilt instrument are dropped and events of a marked one leave
 as resync. The newest event of an open packet stays in the hold register of
 the model. It goes to the queue with ``TLAST`` clear when the next event
@@ -100,17 +107,19 @@ two sides:
    * - Each slot
      - 3
    * - PUBLISH
-     - 64 more, for its events
+     - 64 more, for its 32 events and the slots after it that wait for
+       output room (up to eight)
    * - CLEAR
-     - 64 more, and 32 x ``BUCKETS`` more when the clear list may be full
-       or the instrument may have three epochs on it
+     - 64 more, and 2 x ``BUCKETS`` + 64 more when the clear list may be
+       full or the instrument may have three epochs on it
    * - CLEAR_ALL
      - ``max(INSTRUMENTS, BUCKETS)`` + 96 more, for the sweep
 
 A CLEAR may wait only if 16 other instruments, or three CLEARs of its own
-instrument, were cleared within the last 2 x 32 x ``BUCKETS`` + 1,024 cycles,
-because a list entry leaves at most one round after its latest CLEAR and
-that CLEAR may itself have waited a round. An event also tightens the bound
+instrument, were cleared within the last 2 x 64 x ``BUCKETS`` + 1,024
+cycles. A list entry leaves at most one sweep round (64 x ``BUCKETS``
+cycles) after its latest CLEAR, and that CLEAR may itself have waited behind
+others. An event also tightens the bound
 to its own cycle plus the costs of the messages still behind it. The oldest
 message in flight is then the first one that no event has released, or none
 when the block is quiet. The costs are loose on purpose, since they only widen
@@ -123,7 +132,11 @@ Every access must complete one to three cycles after its setup phase (two to
 four cycles in all), except window writes. A window write must complete
 within 64 cycles of its setup phase, unless it was set up during the reset
 sweep or while a CLEAR_ALL may be in flight, and a window write without
-``PSLVERR`` must not complete before the reset sweep has ended. ``PSLVERR`` is
+``PSLVERR`` must not complete before the reset sweep has ended. A window
+write that meets a CLEAR_ALL completes either before its sweep or after it,
+and the sweep cannot end sooner than ``max(INSTRUMENTS, BUCKETS)`` cycles
+after the CLEAR_ALL's handshake. A write that completes sooner must
+therefore show a copy from before the CLEAR_ALL. ``PSLVERR`` is
 expected for an address not in the map (unaligned ones included), a write to
 a read-only register, and a ``BOOK_SEL`` write whose ``INSTR`` is
 ``INSTRUMENTS`` or more. A read with ``PSLVERR`` must return 0.
@@ -192,13 +205,22 @@ room in the block too. The ``RECOVERY`` read is then checked as follows:
   (which pops it) or 0.
 
 A post try that found the FIFO full in the prediction may have found room in
-the block if a pop came first. When a pop meets such a try in flight, the
-model prints a ``NOTE`` line and stops checking ``RECOVERY``,
+the block if a pop came first. A pop in the same cycle as the try does not
+count as first, because the try sees the FIFO as it was before the pop. The
+model cannot tell the two apart, so when a pop meets such a try in flight it
+prints a ``NOTE`` line and stops checking ``RECOVERY``,
 ``RECOVERY_LEVEL``, the ``RECOVERY_OVERFLOW`` counter, the posted bit of
 ``BOOK_INFO`` and ``o_irq`` until a CLEAR_ALL or reset empties the FIFO.
 Tests must therefore pop only when no post can be in flight, which in
 practice means after the events of earlier messages have left and a few tens
 of cycles have passed.
+
+While a CLEAR_ALL may be in flight, a read can find the FIFO before its
+flush or after it. The model keeps the entries as they were when the
+CLEAR_ALL was accepted, and a read with ``VALID`` must return the oldest of
+those not yet popped, or the oldest entry posted after the CLEAR_ALL. A read
+of 0 is always accepted then. A value that fits both stops the recovery
+checks as above.
 
 ``o_irq`` is checked in every cycle out of reset, except for 3 cycles after a
 ``CTRL`` write or a pop. It must be low while ``IRQ_EN`` is clear or the
@@ -234,9 +256,6 @@ Readings of the specification
 The model decides these points, which the specification leaves open or where
 it had to change:
 
-* The book window's levels 12 and 13 sat on the order window's addresses, so
-  the order window was moved to 0x300 (``ORDER_ID_LO``) to 0x310
-  (``ORDER_QTY``) in the specification and the package.
 * The second slot of a MODIFY or PUBLISH is a slot of its instrument even
   when the MODIFY found no order. A MODIFY that marks its instrument while the
   FIFO is full therefore counts ``RECOVERY_OVERFLOW`` twice.
@@ -253,6 +272,10 @@ it had to change:
   values through CLEAR_ALL.
 * Level operations of an unbuilt instrument change its book, and its errors,
   exhaustion included, are counted.
+* Each PUBLISH slot judges the exhaustion of its own side. A PUBLISH whose
+  ask side alone is exhausted while the FIFO is full therefore counts
+  ``RECOVERY_OVERFLOW`` once, and one whose bid side is exhausted counts it
+  twice.
 
 Building and self-test
 ----------------------
@@ -280,21 +303,29 @@ on a failure:
      - Bucket of 0x0000_0000_0012_3456 (0x575 in bank 0), the MODIFY across
        a level with deep orders, level 31 falling out, deep adds and removes,
        exhaustion, PUBLISH events
+   * - PUBLISH exhaustion
+     - An exhausted bid side, two exhausted sides, sides that are not
+       exhausted, and both slot cases with the recovery FIFO full
    * - Message rules
      - Insert, update and delete, packet close with and without an event of
        the last message, DUPLICATE, FULL, NOT_FOUND, REDUCE over, OVERFLOW,
        unbuilt after reset, CLEAR, CLEAR_ALL
    * - Recovery
      - Overflow of the FIFO and the later post, ``o_irq``, reads while a post
-       is in flight
+       is in flight, a pop that meets a try of a full FIFO, reads around a
+       CLEAR_ALL's flush
    * - Registers
      - ``PSLVERR`` cases, ``STATUS.INIT`` during the sweep, window copies
-       around the setup cycle
+       around the setup cycle, window writes before and after a CLEAR_ALL's
+       sweep
+   * - Bounds
+     - A CLEAR held by a full clear list, whose count must be exact once
+       its hold bound has passed
    * - Random traffic
      - 30,000 messages on unbuilt instruments against books and orders kept
        in a plain list, with window and counter reads
    * - Planted faults
-     - 23 wrong responses, each of which the model must report
+     - 29 wrong responses, each of which the model must report
 
 The planted faults print ``ERROR`` lines, and the self-test passes only when
 every one of them was reported and no other case reported anything.

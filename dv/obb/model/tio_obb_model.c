@@ -26,6 +26,8 @@
 #define TAIL_CYCLES 40u
 #define PUBLISH_CYCLES 64u
 #define CLEAR_EXTRA 64u
+#define CLEAR_HOLD_EXTRA 64u
+#define SWEEP_ROUND_PER_BUCKET 64u
 #define CLEAR_ALL_EXTRA 96u
 #define CLEAR_HISTORY 64u
 #define CLEAR_LIST_DEPTH 16u
@@ -126,6 +128,7 @@ static struct {
   uint64_t serial_end;
   int have_clear_all;
   uint64_t clear_all_message;
+  uint64_t clear_all_cycle;
   unsigned clears;
   uint64_t clear_cycle[CLEAR_HISTORY];
   uint16_t clear_instr[CLEAR_HISTORY];
@@ -150,6 +153,12 @@ static struct {
   uint64_t overflow_message;
   uint64_t irq_hold_until;
 
+  // The FIFO as the latest CLEAR_ALL's flush may still find it
+  post_t flushed[OBB_RECOVERY_DEPTH];
+  unsigned flushed_head;
+  unsigned flushed_level;
+  int flushed_unsure;
+
   // Registers
   uint32_t irq_en;
   uint32_t book_sel;
@@ -170,6 +179,9 @@ static struct {
   unsigned pending_side;
   uint64_t pending_id;
   candidates_t pending;
+  int pending_meets_clear_all;
+  uint64_t pending_clear_all_cycle;
+  candidates_t pending_before_clear_all;
   candidates_t book;
   candidates_t order;
 } m;
@@ -279,11 +291,11 @@ static int clear_all_in_flight(uint64_t oldest)
 
 // A CLEAR can only be held while the clear list is full or its instrument
 // already has three epochs on it. An entry leaves at most one round after
-// its latest CLEAR, and that CLEAR may itself have waited a round, so only
+// its latest CLEAR, and that CLEAR may itself have waited behind others, so
 // the CLEARs of the last two rounds count.
 static int clear_may_wait(uint64_t cycle, unsigned instr)
 {
-  uint64_t round = 32u * (uint64_t)m.buckets;
+  uint64_t round = SWEEP_ROUND_PER_BUCKET * (uint64_t)m.buckets;
   uint64_t window = 2u * round + 1024u;
   uint8_t seen[OBB_MAX_INSTRUMENTS];
   unsigned distinct = 0;
@@ -323,7 +335,7 @@ static uint64_t message_cost(uint64_t cycle, const obb_msg_t *msg, int malformed
   case OBB_MSG_CLEAR:
     cost = SLOT_CYCLES + CLEAR_EXTRA;
     if (clear_may_wait(cycle, msg->instr)) {
-      cost += 32u * (uint64_t)m.buckets;
+      cost += 2u * (uint64_t)m.buckets + CLEAR_HOLD_EXTRA;
     }
     m.clear_cycle[m.clears % CLEAR_HISTORY] = cycle;
     m.clear_instr[m.clears % CLEAR_HISTORY] = (uint16_t)msg->instr;
@@ -367,6 +379,7 @@ static void model_init(unsigned instruments, unsigned buckets)
   m.done = 0;
   m.serial_end = 0;
   m.have_clear_all = 0;
+  m.clear_all_cycle = 0;
   m.clears = 0;
 
   m.queue.head = 0;
@@ -379,6 +392,9 @@ static void model_init(unsigned instruments, unsigned buckets)
   m.fifo_level = 0;
   m.loose = 0;
   m.have_overflow = 0;
+  m.flushed_head = 0;
+  m.flushed_level = 0;
+  m.flushed_unsure = 0;
 
   m.irq_en = 0;
   m.book_sel = 0;
@@ -386,6 +402,7 @@ static void model_init(unsigned instruments, unsigned buckets)
   m.order_hi = 0;
   m.setup_valid = 0;
   m.pending_kind = WINDOW_NONE;
+  m.pending_meets_clear_all = 0;
   candidates_zero(&m.book, OBB_BOOK_WORDS);
   candidates_zero(&m.order, ORDER_WORDS);
   m.ready = 1;
@@ -617,9 +634,36 @@ static void pending_start(uint64_t first)
     }
   }
 
+  // States before a CLEAR_ALL in range are kept apart as well, for a write
+  // that completes too early to have waited for its sweep.
+  m.pending_meets_clear_all = m.have_clear_all && m.clear_all_message >= first;
+  m.pending_clear_all_cycle = m.clear_all_cycle;
+  candidates_clear(&m.pending_before_clear_all, m.pending.width);
   while (count > 0) {
-    candidates_add(&m.pending, states[--count]);
+    count--;
+    candidates_add(&m.pending, states[count]);
+    if (m.pending_meets_clear_all && count >= m.messages - m.clear_all_message) {
+      candidates_add(&m.pending_before_clear_all, states[count]);
+    }
   }
+}
+
+static void pending_meet_clear_all(uint64_t cycle)
+{
+  candidates_copy(&m.pending_before_clear_all, &m.pending);
+  m.pending_meets_clear_all = 1;
+  m.pending_clear_all_cycle = cycle;
+}
+
+// A window write that meets a CLEAR_ALL's sweep completes after it, which
+// ends no sooner than the sweep depth after the CLEAR_ALL. A write that
+// completes sooner was served before the CLEAR_ALL took effect.
+static const candidates_t *pending_copies(uint64_t cycle)
+{
+  if (m.pending_meets_clear_all && cycle < m.pending_clear_all_cycle + m.init_depth) {
+    return &m.pending_before_clear_all;
+  }
+  return &m.pending;
 }
 
 // Messages
@@ -648,16 +692,30 @@ static int malformed(const obb_msg_t *msg)
          msg->qty == 0;
 }
 
-static void clear_all(obb_undo_t *undo)
+// The flush finds the FIFO with every post of the earlier messages in it.
+// The snapshot is unsure when the prediction already was, or when an
+// earlier CLEAR_ALL whose flush may still find entries is in flight.
+static void clear_all(uint64_t cycle, obb_undo_t *undo)
 {
+  int earlier = clear_all_in_flight(m.done) && (m.flushed_unsure || m.flushed_level > 0);
+
   undo->old_store = m.store;
   m.store = obb_store_new(m.instruments, m.buckets);
+
+  m.flushed_unsure = m.loose || earlier;
+  m.flushed_head = 0;
+  m.flushed_level = m.fifo_level;
+  for (unsigned index = 0; index < m.fifo_level; index++) {
+    m.flushed[index] = m.fifo[(m.fifo_head + index) % OBB_RECOVERY_DEPTH];
+  }
+
   m.fifo_head = 0;
   m.fifo_level = 0;
   m.loose = 0;
   m.have_overflow = 0;
   m.have_clear_all = 1;
   m.clear_all_message = m.messages;
+  m.clear_all_cycle = cycle;
 }
 
 void tio_obb_model_message(uint64_t cycle, uint32_t w7, uint32_t w6, uint32_t w5, uint32_t w4,
@@ -709,7 +767,10 @@ void tio_obb_model_message(uint64_t cycle, uint32_t w7, uint32_t w6, uint32_t w5
   } else {
     m.counters[msg.opcode - 1]++;
     if (msg.opcode == OBB_MSG_CLEAR_ALL) {
-      clear_all(undo);
+      if (m.pending_kind != WINDOW_NONE) {
+        pending_meet_clear_all(cycle);
+      }
+      clear_all(cycle, undo);
     } else {
       obb_apply(m.store, &msg, &events, undo);
     }
@@ -1023,10 +1084,60 @@ static void pop(uint64_t cycle)
   m.irq_hold_until = cycle + IRQ_LAG + 1;
 }
 
-// A pop that meets a post in flight is told apart by the value read. A pop
-// that meets a post try that found the FIFO full in the prediction leaves
-// the prediction unsure, and the recovery checks stop until the FIFO is
+// A pop that meets a post try in flight that found the FIFO full in the
+// prediction leaves the prediction unsure, because the try may come after
+// the pop in the block. The recovery checks then stop until the FIFO is
 // emptied by CLEAR_ALL or reset.
+static void pop_checked(uint64_t cycle, uint64_t oldest)
+{
+  if (!m.loose && m.have_overflow && m.overflow_message >= oldest) {
+    m.loose = 1;
+    printf("NOTE cycle %llu: model: a RECOVERY pop met a post try in flight that found the FIFO full, recovery checks are off until CLEAR_ALL or reset\n",
+           (unsigned long long)cycle);
+  }
+  pop(cycle);
+}
+
+// While a CLEAR_ALL may be in flight, a read finds the FIFO either before
+// its flush, as in the snapshot, or after it, holding only posts of later
+// messages. A read of 0 fits both. A value that fits both leaves the
+// prediction unsure.
+static void check_recovery_flush(uint64_t cycle, uint64_t oldest, uint32_t seen)
+{
+  int before;
+  int after;
+
+  if (!(seen & VALID_BIT)) {
+    return;
+  }
+  if (m.loose) {
+    pop(cycle);
+    return;
+  }
+  before = m.flushed_unsure ||
+           (m.flushed_level > 0 && seen == (VALID_BIT | m.flushed[m.flushed_head].instr));
+  after = m.fifo_level > 0 && seen == (VALID_BIT | m.fifo[m.fifo_head].instr);
+  if (!before && !after) {
+    tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x during a CLEAR_ALL, which is not the oldest entry before its flush (%s) nor after it (%s)",
+                       seen, m.flushed_level > 0 ? "valid" : "empty",
+                       m.fifo_level > 0 ? "valid" : "empty");
+    return;
+  }
+  if (before && m.flushed_level > 0) {
+    m.flushed_head = (m.flushed_head + 1) % OBB_RECOVERY_DEPTH;
+    m.flushed_level--;
+  }
+  if (before && after) {
+    m.loose = 1;
+  }
+  if (after) {
+    pop_checked(cycle, oldest);
+  } else {
+    m.irq_hold_until = cycle + IRQ_LAG + 1;
+  }
+}
+
+// A pop that meets a post in flight is told apart by the value read.
 static void check_recovery(uint64_t cycle, uint32_t seen)
 {
   uint64_t oldest = m.setup_oldest;
@@ -1040,12 +1151,7 @@ static void check_recovery(uint64_t cycle, uint32_t seen)
   }
 
   if (clear_all_in_flight(oldest)) {
-    if (valid && m.fifo_level > 0) {
-      m.loose = 1;
-    }
-    if (valid) {
-      pop(cycle);
-    }
+    check_recovery_flush(cycle, oldest, seen);
     return;
   }
   if (m.loose) {
@@ -1070,12 +1176,7 @@ static void check_recovery(uint64_t cycle, uint32_t seen)
                        seen, expected);
   }
   if (valid) {
-    if (m.have_overflow && m.overflow_message >= oldest) {
-      m.loose = 1;
-      printf("NOTE cycle %llu: model: a RECOVERY pop met a post try in flight that found the FIFO full, recovery checks are off until CLEAR_ALL or reset\n",
-             (unsigned long long)cycle);
-    }
-    pop(cycle);
+    pop_checked(cycle, oldest);
   }
 }
 
@@ -1132,14 +1233,14 @@ static void apb_write(uint64_t cycle, enum reg_kind kind, uint32_t wdata)
     break;
   case REG_BOOK_SEL:
     m.book_sel = wdata & BOOK_SEL_FIELDS;
-    candidates_copy(&m.book, &m.pending);
+    candidates_copy(&m.book, pending_copies(cycle));
     break;
   case REG_ORDER_LO:
     m.order_lo = wdata;
     break;
   case REG_ORDER_HI:
     m.order_hi = wdata;
-    candidates_copy(&m.order, &m.pending);
+    candidates_copy(&m.order, pending_copies(cycle));
     break;
   default:
     break;
@@ -1163,6 +1264,7 @@ void tio_obb_model_apb_setup(uint64_t cycle, uint32_t write, uint32_t addr, uint
   m.setup_wdata = wdata;
   m.setup_oldest = oldest_in_flight(cycle);
   m.pending_kind = WINDOW_NONE;
+  m.pending_meets_clear_all = 0;
 
   if (!m.setup_write) {
     return;

@@ -432,8 +432,9 @@ static void level_change(message_t *message, unsigned side, uint32_t price, int6
   mark(message);
 }
 
-// Judged after the last level operation of a message. A marking here turns
-// every event of the message, not only the later ones.
+// Judged after the last level operation of a message, and on each side at a
+// PUBLISH. A marking here turns every event of the message, not only the
+// later ones.
 static void judge_exhaustion(message_t *message, unsigned side)
 {
   const obb_side_t *book = &message->instr->side[side];
@@ -572,6 +573,8 @@ static void apply_clear(message_t *message, obb_undo_t *undo)
   instr->unbuilt = 1;
 }
 
+// Each PUBLISH slot judges its own side, so a post for an exhausted ask side
+// is first tried in the second slot.
 static void apply_publish(message_t *message)
 {
   obb_instr_t *instr = message->instr;
@@ -582,6 +585,7 @@ static void apply_publish(message_t *message)
     for (unsigned k = 0; k < OBB_EVENT_LEVELS; k++) {
       emit(message, OBB_EV_RESYNC, side, k, k < book->n ? book->level[k].qty : 0u);
     }
+    judge_exhaustion(message, side);
     end_slot(message);
   }
 }

@@ -551,6 +551,12 @@ static void case_registers(void)
   reset_block(SIZE, SIZE);
   read_reg(0x010, 0, 1);
   read_reg(0x14C, 0, 1);
+  read_reg(0x21C, 0, 1);
+  read_reg(0x240, 0, 1);
+  read_reg(0x314, 0, 1);
+  read_reg(BOOK_QTY(13), 0, 0);
+  read_reg(BOOK_COUNT(13), 0, 0);
+  read_reg(BOOK_PRICE(14), 0, 0);
   write_reg(0x000, 5, 1, 2);
   write_reg(COUNTER(3), 5, 1, 2);
   write_reg(BOOK_SEL, 300, 1, 2);
@@ -619,6 +625,238 @@ static void case_in_flight(void)
   begin("count below the oldest message in flight");
   add(22, BID, 2, 50, 5, 1);
   read_reg(COUNTER(0), 0, 0);
+  expect_caught();
+}
+
+// PUBLISH judges exhaustion
+
+static uint32_t side_price(unsigned side, unsigned k)
+{
+  return side == BID ? 500u - k : 600u + k;
+}
+
+// 32 levels of one lot and a deep order, then the best 17 levels deleted,
+// which leaves 15 levels and D = 1 (one EXHAUSTED at the last delete)
+static void exhaust_side(unsigned instr, unsigned side, unsigned deleted)
+{
+  for (unsigned k = 0; k <= 32; k++) {
+    add(instr, side, level_id(instr, side_price(side, k)), side_price(side, k), 1, 0);
+  }
+  for (unsigned k = 0; k < deleted; k++) {
+    delete_order(instr, level_id(instr, side_price(side, k)), 0);
+  }
+}
+
+static void snapshot(unsigned instr, unsigned bid_deleted, unsigned ask_deleted)
+{
+  send(CLEAR, 0, instr, 0, 0, 0, 0);
+  if (bid_deleted) {
+    exhaust_side(instr, BID, bid_deleted);
+  }
+  if (ask_deleted) {
+    exhaust_side(instr, ASK, ask_deleted);
+  }
+}
+
+static void case_publish_exhaustion(void)
+{
+  uint32_t fifteen[16];
+  uint32_t sixteen[16];
+  uint32_t one_ask[16];
+  uint64_t seq;
+
+  for (unsigned k = 0; k < 16; k++) {
+    fifteen[k] = k < 15 ? 1u : 0u;
+    sixteen[k] = 1;
+    one_ask[k] = k == 0 ? 2u : 0u;
+  }
+
+  begin("PUBLISH of an exhausted bid side");
+  reset_block(SIZE, SIZE);
+  snapshot(40, 17, 0);
+  settle();
+  read_reg(COUNTER(14), 1, 0);
+  select_book(40, BID);
+  read_reg(BOOK_INFO, UNBUILT | 15u | (1u << 8), 0);
+  seq = send(PUBLISH, 0, 40, 0, 0, 0, 1);
+  publish_events(40, seq, fifteen, NULL, 1);
+  seq = add(40, ASK, 7000, 700, 3, 1);
+  event(RESYNC, ASK, 0, 3, 40, seq, 1);
+  settle();
+  read_reg(COUNTER(14), 2, 0);
+  read_reg(COUNTER(15), 0, 0);
+  read_reg(STATUS, 1u << 8, 0);
+  select_book(40, BID);
+  read_reg(BOOK_INFO, MARKED | POSTED | 15u | (1u << 8), 0);
+  read_reg(RECOVERY, VALID | 40u, 0);
+  expect_clean();
+
+  begin("PUBLISH of sides that are not exhausted");
+  snapshot(41, 16, 0);
+  add(41, ASK, 7001, 700, 2, 0);
+  seq = send(PUBLISH, 0, 41, 0, 0, 0, 1);
+  publish_events(41, seq, sixteen, one_ask, 1);
+  seq = add(41, BID, 7002, 501, 4, 1);
+  event(INSERT, BID, 0, 4, 41, seq, 1);
+  settle();
+  read_reg(COUNTER(14), 2, 0);
+  select_book(41, BID);
+  read_reg(BOOK_INFO, 17u | (1u << 8), 0);
+  expect_clean();
+
+  begin("PUBLISH of two exhausted sides");
+  snapshot(42, 17, 17);
+  seq = send(PUBLISH, 0, 42, 0, 0, 0, 1);
+  publish_events(42, seq, fifteen, fifteen, 1);
+  settle();
+  read_reg(COUNTER(14), 6, 0);
+  read_reg(STATUS, 1u << 8, 0);
+  select_book(42, ASK);
+  read_reg(BOOK_INFO, MARKED | POSTED | 15u | (1u << 8), 0);
+  read_reg(RECOVERY, VALID | 42u, 0);
+  read_reg(RECOVERY, 0, 0);
+  expect_clean();
+
+  begin("EXHAUSTED of a PUBLISH missing");
+  read_reg(COUNTER(14), 5, 0);
+  expect_caught();
+
+  begin("event after an exhausted PUBLISH not turned");
+  seq = add(42, BID, 7003, 501, 4, 1);
+  event(INSERT, BID, 0, 4, 42, seq, 1);
+  expect_caught();
+
+  // The ask side marks in the second slot and the bid side in the first,
+  // which also makes the second slot's try.
+  begin("PUBLISH exhaustion with the recovery FIFO full");
+  reset_block(SIZE, SIZE);
+  for (unsigned instr = 50; instr < 66; instr++) {
+    build(instr);
+    delete_order(instr, 77, 1);
+  }
+  snapshot(43, 0, 17);
+  seq = send(PUBLISH, 0, 43, 0, 0, 0, 1);
+  publish_events(43, seq, NULL, fifteen, 1);
+  snapshot(44, 17, 0);
+  seq = send(PUBLISH, 0, 44, 0, 0, 0, 1);
+  publish_events(44, seq, fifteen, NULL, 1);
+  settle();
+  read_reg(COUNTER(15), 3, 0);
+  read_reg(COUNTER(14), 4, 0);
+  read_reg(STATUS, 16u << 8, 0);
+  select_book(43, ASK);
+  read_reg(BOOK_INFO, MARKED | 15u | (1u << 8), 0);
+  read_reg(RECOVERY, VALID | 50u, 0);
+  settle();
+  seq = add(43, BID, 7004, 400, 1, 1);
+  event(RESYNC, BID, 0, 1, 43, seq, 1);
+  settle();
+  read_reg(STATUS, 16u << 8, 0);
+  select_book(43, ASK);
+  read_reg(BOOK_INFO, MARKED | POSTED | 15u | (1u << 8), 0);
+  read_reg(COUNTER(15), 3, 0);
+  expect_clean();
+}
+
+// Timing bounds of the current specification
+
+static void case_bounds(void)
+{
+  uint64_t start;
+
+  begin("CLEAR held by a full clear list");
+  reset_block(SIZE, SIZE);
+  for (unsigned instr = 0; instr <= 16; instr++) {
+    send(CLEAR, 0, instr, 0, 0, 0, 1);
+  }
+  now += 2u * SIZE + 64u + 17u * 80u + 100u;
+  read_reg(COUNTER(4), 17, 0);
+  expect_clean();
+
+  begin("held CLEAR not done within its bound");
+  read_reg(COUNTER(4), 16, 0);
+  expect_caught();
+
+  begin("RECOVERY reads around a CLEAR_ALL's flush");
+  reset_block(SIZE, SIZE);
+  build(70);
+  build(71);
+  delete_order(70, 1, 1);
+  delete_order(71, 1, 1);
+  settle();
+  send(CLEAR_ALL, 0, 0, 0, 0, 0, 1);
+  read_reg(RECOVERY, VALID | 70u, 0);
+  read_reg(RECOVERY, VALID | 71u, 0);
+  read_reg(RECOVERY, 0, 0);
+  expect_clean();
+
+  begin("entry during a CLEAR_ALL that the FIFO never held");
+  read_reg(RECOVERY, VALID | 72u, 0);
+  expect_caught();
+
+  begin("entry popped twice during a CLEAR_ALL");
+  settle();
+  build(70);
+  delete_order(70, 1, 1);
+  settle();
+  send(CLEAR_ALL, 0, 0, 0, 0, 0, 1);
+  read_reg(RECOVERY, VALID | 70u, 0);
+  read_reg(RECOVERY, VALID | 70u, 0);
+  expect_caught();
+
+  begin("pop that meets a post try of a full FIFO");
+  reset_block(SIZE, SIZE);
+  for (unsigned instr = 90; instr < 107; instr++) {
+    build(instr);
+  }
+  for (unsigned instr = 90; instr < 106; instr++) {
+    delete_order(instr, 1, 1);
+  }
+  settle();
+  delete_order(106, 1, 1);
+  read_reg(RECOVERY, VALID | 90u, 0);
+  settle();
+  read_reg(COUNTER(15), 1, 0);
+  read_reg(COUNTER(10), 17, 0);
+  expect_clean();
+
+  begin("window write that completes before a CLEAR_ALL's sweep");
+  reset_block(SIZE, SIZE);
+  add(80, BID, 1, 50, 5, 1);
+  settle();
+  tio_obb_model_apb_setup(now, 1, BOOK_SEL, 80);
+  now += 2;
+  send(CLEAR_ALL, 0, 0, 0, 0, 0, 1);
+  now += 4;
+  tio_obb_model_apb(now++, 1, BOOK_SEL, 80, 0, 0);
+  read_reg(BOOK_INFO, UNBUILT | 1u, 0);
+  read_reg(BOOK_PRICE(0), 50, 0);
+  expect_clean();
+
+  begin("window write that completes after a CLEAR_ALL's sweep");
+  settle();
+  add(80, BID, 1, 50, 5, 1);
+  settle();
+  start = now;
+  tio_obb_model_apb_setup(now, 1, BOOK_SEL, 80);
+  now += 2;
+  send(CLEAR_ALL, 0, 0, 0, 0, 0, 1);
+  now = start + SIZE + 40u;
+  tio_obb_model_apb(now++, 1, BOOK_SEL, 80, 0, 0);
+  read_reg(BOOK_INFO, UNBUILT, 0);
+  read_reg(BOOK_PRICE(0), 0, 0);
+  expect_clean();
+
+  begin("copy after a CLEAR_ALL from a write done before its sweep");
+  settle();
+  add(80, BID, 1, 50, 5, 1);
+  settle();
+  tio_obb_model_apb_setup(now, 1, BOOK_SEL, 80);
+  now += 2;
+  send(CLEAR_ALL, 0, 0, 0, 0, 0, 1);
+  now += 4;
+  tio_obb_model_apb(now++, 1, BOOK_SEL, 80, 0, 0);
+  read_reg(BOOK_INFO, UNBUILT, 0);
   expect_caught();
 }
 
@@ -989,6 +1227,8 @@ int main(void)
   case_registers();
   case_random_books();
   case_in_flight();
+  case_publish_exhaustion();
+  case_bounds();
   case_faults();
 
   printf("%u cases, %u failures, %u model checks\n", cases, failures, tio_obb_model_checks());
