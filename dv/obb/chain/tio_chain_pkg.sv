@@ -1,0 +1,761 @@
+// Order feed, trigger set-up and book comparison of the chained testbench
+package tio_chain_pkg;
+  timeunit 1ps;
+  timeprecision 1ps;
+
+  import tio_obb_pkg::*;
+  import tio_obb_tb_pkg::*;
+
+  // Level of the trigger model's row for an instrument, NO_SLOT while the
+  // instrument is not mapped
+  import "DPI-C" function int unsigned tio_chain_trigger_level(
+    input int unsigned instr,
+    input int unsigned side,
+    input int unsigned level
+  );
+
+  localparam int unsigned NO_SLOT = 32'hFFFF_FFFF;
+  localparam int unsigned POOL_SIZE = 16;
+  localparam int unsigned HOT_SIZE = 4;
+  localparam int unsigned EDGE_INSTR = 4095;
+  localparam int unsigned QUIET_CYCLES = 200;
+  localparam int unsigned EDGE_LEVELS = 16;
+  localparam int unsigned EDGE_DEEP = 2;
+  localparam logic [tio_pkg::MASK_W-1:0] ALL_LEVELS = '1;
+
+  // Link log, written by the monitor in tb_chain
+  longint unsigned link_events;
+  longint unsigned link_packets;
+  longint unsigned trigger_beats;
+  int unsigned     resyncs[int unsigned];
+  bit              watch_on;
+  int unsigned     watch_instr;
+  beat_t           watched[$];
+
+  function automatic void note_link(
+    input longint unsigned      cycle,
+    input logic [M_TDATA_W-1:0] data,
+    input bit                   last
+  );
+    beat_t       beat;
+    int unsigned instr;
+
+    beat.cycle = cycle;
+    beat.data  = data;
+    beat.last  = last;
+    instr      = ev_instr(beat);
+    link_events++;
+    if (last) begin
+      link_packets++;
+    end
+    if (ev_opcode(beat) == EV_RESYNC) begin
+      resyncs[instr] = resyncs.exists(instr) ? resyncs[instr] + 1 : 1;
+    end
+    if (watch_on && instr == watch_instr) begin
+      watched.push_back(beat);
+    end
+  endfunction
+
+  typedef struct {
+    int unsigned instr;
+    side_e       side;
+    int unsigned price;
+    int unsigned qty;
+  } live_order_t;
+
+  // Order feed. It tracks the orders that it believes live and keeps prices
+  // around a best that drifts, with a long tail so that books grow past the
+  // 32 stored levels.
+  class chain_feed;
+    env              e;
+    live_order_t     orders[longint unsigned];
+    longint unsigned ids[int unsigned][$];
+    int unsigned     place[longint unsigned];
+    int unsigned     mid[int unsigned];
+    int unsigned     pool[$];
+    int unsigned     cap;
+    int unsigned     packet_mean;
+    bit              have_pending;
+    msg_t            pending;
+
+    int unsigned     adds;
+    int unsigned     modifies;
+    int unsigned     reduces;
+    int unsigned     reduces_over;
+    int unsigned     deletes;
+    int unsigned     lost;
+    int unsigned     snapshots;
+    int unsigned     malformed_closes;
+
+    function new(input env e);
+      this.e      = e;
+      cap         = 200;
+      packet_mean = 4;
+    endfunction
+
+    // Order list
+    function automatic void track(
+      input longint unsigned order_id,
+      input live_order_t     order
+    );
+      orders[order_id] = order;
+      if (!ids.exists(order.instr)) begin
+        ids[order.instr] = {};
+      end
+      place[order_id] = ids[order.instr].size();
+      ids[order.instr].push_back(order_id);
+    endfunction
+
+    function automatic void forget(input longint unsigned order_id);
+      int unsigned     instr;
+      int unsigned     index;
+      longint unsigned moved;
+
+      instr = orders[order_id].instr;
+      index = place[order_id];
+      moved = ids[instr][ids[instr].size()-1];
+      ids[instr][index] = moved;
+      place[moved] = index;
+      void'(ids[instr].pop_back());
+      orders.delete(order_id);
+      place.delete(order_id);
+    endfunction
+
+    function automatic int unsigned live(input int unsigned instr);
+      return ids.exists(instr) ? ids[instr].size() : 0;
+    endfunction
+
+    function automatic longint unsigned pick(input int unsigned instr);
+      return ids[instr][$urandom_range(ids[instr].size() - 1, 0)];
+    endfunction
+
+    function automatic longint unsigned new_id();
+      longint unsigned order_id;
+
+      do begin
+        order_id = {$urandom, $urandom};
+      end while (order_id == 0 || orders.exists(order_id));
+      return order_id;
+    endfunction
+
+    // Prices and quantities
+    function automatic int unsigned offset();
+      int unsigned draw;
+
+      draw = $urandom_range(99, 0);
+      if (draw < 55) begin
+        return $urandom_range(5, 0);
+      end
+      if (draw < 85) begin
+        return $urandom_range(25, 6);
+      end
+      return $urandom_range(90, 26);
+    endfunction
+
+    function automatic int unsigned price_for(
+      input int unsigned instr,
+      input side_e       side
+    );
+      if (!mid.exists(instr)) begin
+        mid[instr] = 50_000 + 100 * instr;
+      end
+      if ($urandom_range(11, 0) == 0) begin
+        mid[instr] = $urandom_range(1, 0) ? mid[instr] + 1 : mid[instr] - 1;
+      end
+      return side == SIDE_BID ? mid[instr] - 1 - offset() : mid[instr] + 1 + offset();
+    endfunction
+
+    // Mostly small lots, and now and then a block large enough that a level
+    // passes the 20-bit event quantity
+    function automatic int unsigned draw_qty();
+      int unsigned draw;
+
+      draw = $urandom_range(999, 0);
+      if (draw < 5) begin
+        return $urandom_range(900_000, 300_000);
+      end
+      if (draw < 200) begin
+        return $urandom_range(5_000, 100);
+      end
+      return $urandom_range(99, 1);
+    endfunction
+
+    // Packets. A message is held until the next one, so that the packet end
+    // can fall on any message, and now and then a malformed message closes
+    // the packet so that its last event takes that message's SEQ.
+    function automatic void send_pending(input bit last);
+      msg_t filler;
+
+      if (last && $urandom_range(19, 0) == 0) begin
+        void'(e.send(pending, 1'b0));
+        filler = e.make(4'($urandom_range(15, 8)), pool[0], SIDE_BID, new_id(), 1, 1);
+        void'(e.send(filler, 1'b1));
+        malformed_closes++;
+      end else begin
+        void'(e.send(pending, last));
+      end
+    endfunction
+
+    function automatic void emit(input msg_t msg);
+      if (have_pending) begin
+        send_pending($urandom_range(packet_mean - 1, 0) == 0);
+      end
+      pending      = msg;
+      have_pending = 1'b1;
+    endfunction
+
+    function automatic void close();
+      if (have_pending) begin
+        send_pending(1'b1);
+      end
+      have_pending = 1'b0;
+    endfunction
+
+    // Messages
+    function automatic longint unsigned add_order(
+      input int unsigned instr,
+      input side_e       side,
+      input int unsigned price,
+      input int unsigned qty
+    );
+      live_order_t     order;
+      longint unsigned order_id;
+
+      order.instr = instr;
+      order.side  = side;
+      order.price = price;
+      order.qty   = qty;
+      order_id    = new_id();
+      emit(e.make(MSG_ADD, instr, side, order_id, price, qty));
+      track(order_id, order);
+      adds++;
+      return order_id;
+    endfunction
+
+    function automatic void add(input int unsigned instr);
+      side_e side;
+
+      side = side_e'($urandom_range(1, 0));
+      void'(add_order(instr, side, price_for(instr, side), draw_qty()));
+    endfunction
+
+    function automatic void modify(input longint unsigned order_id);
+      live_order_t order;
+      int unsigned step;
+
+      order = orders[order_id];
+      if ($urandom_range(1, 0) == 0) begin
+        step = $urandom_range(3, 1);
+        if ($urandom_range(1, 0) == 0 || order.price <= step) begin
+          order.price += step;
+        end else begin
+          order.price -= step;
+        end
+      end
+      order.qty = draw_qty();
+      emit(e.make(MSG_MODIFY, order.instr, side_e'($urandom_range(1, 0)), order_id, order.price,
+                  order.qty));
+      orders[order_id] = order;
+      modifies++;
+    endfunction
+
+    function automatic void reduce(input longint unsigned order_id);
+      live_order_t order;
+      int unsigned qty;
+      int unsigned draw;
+
+      order = orders[order_id];
+      draw  = $urandom_range(9, 0);
+      if (draw < 7 && order.qty > 1) begin
+        qty = $urandom_range(order.qty - 1, 1);
+      end else if (draw < 9) begin
+        qty = order.qty;
+      end else begin
+        qty = order.qty + $urandom_range(50, 1);
+        reduces_over++;
+      end
+      emit(e.make(MSG_REDUCE, order.instr, side_e'($urandom_range(1, 0)), order_id, $urandom, qty));
+      if (qty >= order.qty) begin
+        forget(order_id);
+      end else begin
+        orders[order_id].qty = order.qty - qty;
+      end
+      reduces++;
+    endfunction
+
+    function automatic void delete_order(input longint unsigned order_id);
+      emit(e.make(MSG_DELETE, orders[order_id].instr, side_e'($urandom_range(1, 0)), order_id,
+                  $urandom, $urandom));
+      forget(order_id);
+      deletes++;
+    endfunction
+
+    // A delete for an order that the feed never saw, as after a gap
+    function automatic void lost_delete(input int unsigned instr);
+      emit(e.make(MSG_DELETE, instr, side_e'($urandom_range(1, 0)), new_id(), $urandom, $urandom));
+      lost++;
+    endfunction
+
+    function automatic void publish(input int unsigned instr);
+      emit(e.make(MSG_PUBLISH, instr, side_e'($urandom_range(1, 0)), {$urandom, $urandom}, $urandom,
+                  $urandom));
+    endfunction
+
+    // A fresh book: new orders into an unbuilt instrument, then PUBLISH
+    function automatic void seed_book(
+      input int unsigned instr,
+      input int unsigned count
+    );
+      for (int unsigned index = 0; index < count; index++) begin
+        add(instr);
+      end
+      publish(instr);
+      close();
+    endfunction
+
+    // CLEAR, the book again and PUBLISH, as a feed handler recovers. The
+    // book sent is the tracked one with a few orders gone and a few new, as
+    // if the market moved during the gap, and old ids are sent again.
+    function automatic void snapshot(input int unsigned instr);
+      longint unsigned resend[$];
+      int unsigned     fresh;
+
+      close();
+      emit(e.make(MSG_CLEAR, instr, side_e'($urandom_range(1, 0)), {$urandom, $urandom}, $urandom,
+                  $urandom));
+      if (ids.exists(instr)) begin
+        resend = ids[instr];
+        resend.shuffle();
+      end
+      foreach (resend[index]) begin
+        if ($urandom_range(9, 0) == 0) begin
+          forget(resend[index]);
+        end else begin
+          emit(e.make(MSG_ADD, instr, orders[resend[index]].side, resend[index],
+                      orders[resend[index]].price, orders[resend[index]].qty));
+        end
+      end
+      fresh = $urandom_range(8, 0);
+      for (int unsigned index = 0; index < fresh; index++) begin
+        add(instr);
+      end
+      publish(instr);
+      close();
+      snapshots++;
+    endfunction
+
+    // One random step on an instrument of the pool, hot ones half the time
+    function automatic void step();
+      int unsigned     instr;
+      int unsigned     draw;
+      longint unsigned order_id;
+
+      if ($urandom_range(1, 0) == 0) begin
+        instr = pool[$urandom_range(HOT_SIZE - 1, 0)];
+      end else begin
+        instr = pool[$urandom_range(pool.size() - 1, 0)];
+      end
+      draw = $urandom_range(999, 0);
+      if (draw < 2) begin
+        snapshot(instr);
+        return;
+      end
+      if (draw < 5) begin
+        lost_delete(instr);
+        return;
+      end
+
+      draw = $urandom_range(99, 0);
+      if (live(instr) < 12 || (draw < 40 && live(instr) < cap)) begin
+        add(instr);
+        return;
+      end
+      if (draw < 40) begin
+        draw = $urandom_range(99, 40);
+      end
+      order_id = pick(instr);
+      if (draw < 64) begin
+        modify(order_id);
+      end else if (draw < 80) begin
+        reduce(order_id);
+      end else begin
+        delete_order(order_id);
+      end
+    endfunction
+  endclass
+
+  // The test: trigger set-up, books in the builder, random feed with book
+  // comparisons at quiet points, and the MODIFY across a level with deep
+  // orders
+  class chain_test;
+    env                    e;
+    tio_tb_pkg::apb_master trigger;
+    tio_tb_pkg::beat_sink  sink;
+    chain_feed             feed;
+    int unsigned           instrs[$];
+    int unsigned           slot_of[int unsigned];
+    int unsigned           steps;
+    int unsigned           quiet_every;
+    bit                    traffic_done;
+
+    int unsigned           quiet_points;
+    int unsigned           sides_compared;
+    int unsigned           sides_skipped;
+    int unsigned           sides_full;
+    int unsigned           sides_deep;
+    int unsigned           levels_compared;
+    int unsigned           levels_filled;
+    int unsigned           mismatches;
+    int unsigned           recoveries;
+    int unsigned           popped;
+    bit                    edge_done;
+
+    function new(
+      input env                    e,
+      input tio_tb_pkg::apb_master trigger,
+      input tio_tb_pkg::beat_sink  sink
+    );
+      this.e       = e;
+      this.trigger = trigger;
+      this.sink    = sink;
+      feed         = new(e);
+      steps        = 6000;
+      quiet_every  = 1000;
+      for (int unsigned index = 0; index < POOL_SIZE; index++) begin
+        feed.pool.push_back((167 * index + 3) % TB_INSTRUMENTS);
+        instrs.push_back(feed.pool[index]);
+      end
+      instrs.push_back(EDGE_INSTR);
+      foreach (instrs[index]) begin
+        slot_of[instrs[index]] = (37 * index + 5) % tio_pkg::NUM_SLOTS;
+      end
+    endfunction
+
+    // Trigger: three kernel sets, every instrument mapped, four cores with
+    // different interests, priorities and thresholds
+    task automatic setup_trigger();
+      int unsigned slot;
+
+      trigger.kernel(0, 64, 32, 16, 8, 4);
+      trigger.kernel(1, 256, -128, 0, 0, 0);
+      trigger.kernel(2, -3, 7, -11, 13, -17);
+      foreach (instrs[index]) begin
+        trigger.map(instrs[index], slot_of[instrs[index]], index % 3);
+      end
+      foreach (instrs[index]) begin
+        slot = slot_of[instrs[index]];
+        trigger.subscribe(0, slot, ALL_LEVELS, 0, 0, 1);
+        if (index % 2 == 0) begin
+          trigger.subscribe(1, slot, 32'h0007_0007, 1, 0, 3);
+        end
+        trigger.subscribe(2, slot, '0, 2, 200_000, 2);
+        if (index % 3 == 0) begin
+          trigger.subscribe(3, slot, 32'h0000_FFFF, 4, 0, 0);
+        end
+      end
+      for (int unsigned core = 0; core < 4; core++) begin
+        trigger.credit(core, 64);
+      end
+    endtask
+
+    task automatic credit_loop();
+      while (!traffic_done) begin
+        e.cycles($urandom_range(80, 20));
+        trigger.credit($urandom_range(3, 0), $urandom_range(16, 1));
+      end
+    endtask
+
+    // Half of the pool starts with a book sent while unbuilt, the rest and
+    // the edge instrument with an empty PUBLISH
+    task automatic build_books();
+      foreach (feed.pool[index]) begin
+        if (index % 2 == 0) begin
+          feed.seed_book(feed.pool[index], $urandom_range(140, 40));
+        end else begin
+          feed.publish(feed.pool[index]);
+          feed.close();
+        end
+        e.msgs.wait_below(32);
+      end
+      feed.publish(EDGE_INSTR);
+      feed.close();
+    endtask
+
+    // Book comparison of one side: the builder's window against the row
+    // that the trigger model holds
+    task automatic compare_side(
+      input  int unsigned instr,
+      input  side_e       side,
+      input  string       where,
+      output bit          marked
+    );
+      logic [APB_DATA_W-1:0] info;
+      logic [APB_DATA_W-1:0] value;
+      int unsigned           shown[NUM_EVENT_LEVELS];
+      int unsigned           row[NUM_EVENT_LEVELS];
+      bit                    differ;
+      string                 text;
+
+      e.select_book(instr, side);
+      e.apb.read_ok(REG_BOOK_INFO, info);
+      marked = info[29];
+      if (info[28] || info[29]) begin
+        sides_skipped++;
+        return;
+      end
+      if (info[5:0] == NUM_ROW_LEVELS) begin
+        sides_full++;
+      end
+      if (info[24:8] != 0) begin
+        sides_deep++;
+      end
+
+      differ = 1'b0;
+      for (int unsigned level = 0; level < NUM_EVENT_LEVELS; level++) begin
+        e.apb.read_ok(book_level_reg(level, 1), value);
+        shown[level] = value > EVENT_QTY_MAX ? EVENT_QTY_MAX : value;
+        row[level]   = tio_chain_trigger_level(instr, side, level);
+        if (row[level] == NO_SLOT) begin
+          fail($sformatf("%s: instrument %0d has no slot in the trigger model", where, instr));
+          return;
+        end
+        if (row[level] != shown[level]) begin
+          differ = 1'b1;
+        end
+        if (value != 0) begin
+          levels_filled++;
+        end
+        levels_compared++;
+      end
+      sides_compared++;
+
+      if (differ) begin
+        mismatches++;
+        text = "";
+        for (int unsigned level = 0; level < NUM_EVENT_LEVELS; level++) begin
+          text = {text, $sformatf(" %0d:%0d/%0d", level, shown[level], row[level])};
+        end
+        fail($sformatf("%s: instrument %0d side %0d (N=%0d D=%0d) differs, level:builder/trigger%s",
+                       where, instr, side, info[5:0], info[24:8], text));
+      end
+    endtask
+
+    task automatic compare_books(
+      input  string       where,
+      output int unsigned marked[$]
+    );
+      bit flag;
+
+      marked = {};
+      foreach (instrs[index]) begin
+        for (int unsigned side = 0; side < 2; side++) begin
+          compare_side(instrs[index], side_e'(side), where, flag);
+          if (flag && (marked.size() == 0 || marked[$] != instrs[index])) begin
+            marked.push_back(instrs[index]);
+          end
+        end
+      end
+    endtask
+
+    // Every queued message in, no event owed, and the window past every
+    // message
+    task automatic quiet();
+      feed.close();
+      e.settle();
+      e.cycles(QUIET_CYCLES);
+    endtask
+
+    // The feed handler's round: pop the recovery FIFO, compare every book,
+    // and send a snapshot of each instrument that was posted or is marked
+    task automatic quiet_point(input string where);
+      logic [APB_DATA_W-1:0] entry;
+      int unsigned           marked[$];
+      bit                    again[int unsigned];
+
+      quiet();
+      quiet_points++;
+      do begin
+        e.apb.read_ok(REG_RECOVERY, entry);
+        if (entry[31]) begin
+          again[int'(entry[11:0])] = 1'b1;
+          popped++;
+        end
+      end while (entry[31]);
+      compare_books(where, marked);
+      foreach (marked[index]) begin
+        again[marked[index]] = 1'b1;
+      end
+      foreach (again[instr]) begin
+        feed.snapshot(instr);
+        recoveries++;
+      end
+    endtask
+
+    task automatic expect_info(
+      input int unsigned instr,
+      input side_e       side,
+      input int unsigned n,
+      input int unsigned deep,
+      input string       where
+    );
+      book_t copy;
+
+      e.book(instr, side, copy);
+      if (copy.n != n || copy.deep != deep || copy.unbuilt || copy.marked) begin
+        fail($sformatf("%s: instrument %0d side %0d has N=%0d D=%0d unbuilt=%0d marked=%0d, expected N=%0d D=%0d, built and not marked",
+                       where, instr, side, copy.n, copy.deep, copy.unbuilt, copy.marked, n, deep));
+      end
+    endtask
+
+    task automatic expect_event(
+      input int unsigned     index,
+      input event_opcode_e   opcode,
+      input side_e           side,
+      input int unsigned     qty,
+      input longint unsigned seq,
+      input bit              last
+    );
+      string expected;
+
+      expected = $sformatf("%s side %0d level 3 qty %0d instr %0d seq 0x%0h%s", opcode.name(), side,
+                           qty, EDGE_INSTR, seq, last ? " last" : "");
+      if (index >= watched.size()) begin
+        fail($sformatf("MODIFY across a level: event %0d missing, expected %s", index, expected));
+        return;
+      end
+      if (ev_opcode(watched[index]) != opcode || ev_side(watched[index]) != side ||
+          ev_level(watched[index]) != 3 || ev_qty(watched[index]) != qty ||
+          ev_seq(watched[index]) != seq[SEQ_W-1:0] || watched[index].last != last) begin
+        fail($sformatf("MODIFY across a level: event %0d is %s, expected %s", index,
+                       beat_text(watched[index]), expected));
+      end
+    endtask
+
+    // A side with 16 levels and two deep orders, where the only order of
+    // level 3 moves one tick into the gap below it. The remove leaves 15
+    // levels and the add makes 16 again, so the side is not exhausted and
+    // the trigger must follow with a delete and an insert at level 3.
+    task automatic edge_case();
+      longint unsigned bid_mover;
+      longint unsigned ask_mover;
+      longint unsigned edge_ids[$];
+      longint unsigned cut[$];
+      longint unsigned order_id;
+      longint unsigned bid_seq;
+      longint unsigned ask_seq;
+      int unsigned     resyncs_before;
+      int unsigned     bid_qty;
+      int unsigned     ask_qty;
+      int unsigned     marked[$];
+      int unsigned     price;
+
+      // Bids 100 to 97 and 95 to 68, asks 101 to 104 and 106 to 133
+      for (int unsigned level = 0; level < NUM_ROW_LEVELS; level++) begin
+        for (int unsigned side = 0; side < 2; side++) begin
+          if (side == 0) begin
+            price = level < 4 ? 100 - level : 99 - level;
+          end else begin
+            price = level < 4 ? 101 + level : 102 + level;
+          end
+          order_id = feed.add_order(EDGE_INSTR, side_e'(side), price, $urandom_range(400, 1));
+          if (level == 3) begin
+            if (side == 0) begin
+              bid_mover = order_id;
+            end else begin
+              ask_mover = order_id;
+            end
+          end else if ($urandom_range(1, 0) == 0) begin
+            void'(feed.add_order(EDGE_INSTR, side_e'(side), price, $urandom_range(400, 1)));
+          end
+        end
+      end
+
+      // Deep orders behind the full rows
+      for (int unsigned index = 0; index < EDGE_DEEP; index++) begin
+        void'(feed.add_order(EDGE_INSTR, SIDE_BID, 67 - index, $urandom_range(400, 1)));
+        void'(feed.add_order(EDGE_INSTR, SIDE_ASK, 134 + index, $urandom_range(400, 1)));
+      end
+
+      // Empty levels 16 to 31 of both sides
+      edge_ids = feed.ids[EDGE_INSTR];
+      foreach (edge_ids[index]) begin
+        order_id = edge_ids[index];
+        if (feed.orders[order_id].side == SIDE_BID && feed.orders[order_id].price inside {[68:83]} ||
+            feed.orders[order_id].side == SIDE_ASK && feed.orders[order_id].price inside {[118:133]}) begin
+          cut.push_back(order_id);
+        end
+      end
+      foreach (cut[index]) begin
+        feed.delete_order(cut[index]);
+      end
+      quiet();
+
+      expect_info(EDGE_INSTR, SIDE_BID, EDGE_LEVELS, EDGE_DEEP, "before the MODIFY across a level");
+      expect_info(EDGE_INSTR, SIDE_ASK, EDGE_LEVELS, EDGE_DEEP, "before the MODIFY across a level");
+      compare_books("before the MODIFY across a level", marked);
+
+      // The two MODIFYs, in one packet
+      resyncs_before = resyncs.exists(EDGE_INSTR) ? resyncs[EDGE_INSTR] : 0;
+      watched.delete();
+      watch_instr = EDGE_INSTR;
+      watch_on    = 1'b1;
+      bid_qty     = $urandom_range(400, 1);
+      ask_qty     = $urandom_range(400, 1);
+      bid_seq     = e.modify(EDGE_INSTR, bid_mover, 96, bid_qty, 1'b0);
+      ask_seq     = e.modify(EDGE_INSTR, ask_mover, 105, ask_qty, 1'b1);
+      feed.orders[bid_mover].price = 96;
+      feed.orders[bid_mover].qty   = bid_qty;
+      feed.orders[ask_mover].price = 105;
+      feed.orders[ask_mover].qty   = ask_qty;
+      quiet();
+      watch_on = 1'b0;
+
+      if (watched.size() != 4) begin
+        fail($sformatf("MODIFY across a level: %0d events of instrument %0d, expected 4",
+                       watched.size(), EDGE_INSTR));
+      end
+      expect_event(0, EV_DELETE, SIDE_BID, 0, bid_seq, 1'b0);
+      expect_event(1, EV_INSERT, SIDE_BID, bid_qty, bid_seq, 1'b0);
+      expect_event(2, EV_DELETE, SIDE_ASK, 0, ask_seq, 1'b0);
+      expect_event(3, EV_INSERT, SIDE_ASK, ask_qty, ask_seq, 1'b1);
+      if ((resyncs.exists(EDGE_INSTR) ? resyncs[EDGE_INSTR] : 0) != resyncs_before) begin
+        fail("MODIFY across a level: the builder sent resync events");
+      end
+      expect_info(EDGE_INSTR, SIDE_BID, EDGE_LEVELS, EDGE_DEEP, "after the MODIFY across a level");
+      expect_info(EDGE_INSTR, SIDE_ASK, EDGE_LEVELS, EDGE_DEEP, "after the MODIFY across a level");
+      compare_books("after the MODIFY across a level", marked);
+      if (marked.size() != 0) begin
+        quiet_point("after the MODIFY across a level");
+      end
+      edge_done = 1'b1;
+    endtask
+
+    task automatic run();
+      e.apb.write_ok(REG_CTRL, 32'h1);
+      setup_trigger();
+      traffic_done = 1'b0;
+      fork
+        credit_loop();
+      join_none
+
+      build_books();
+      quiet_point("after the first PUBLISH");
+
+      for (int unsigned step = 0; step < steps; step++) begin
+        feed.step();
+        if (step % 64 == 63) begin
+          e.msgs.wait_below(32);
+        end
+        if (step % quiet_every == quiet_every - 1) begin
+          quiet_point($sformatf("after step %0d", step + 1));
+          if (!edge_done) begin
+            edge_case();
+          end
+        end
+      end
+      quiet_point("at the end");
+      traffic_done = 1'b1;
+    endtask
+  endclass
+
+endpackage
