@@ -114,6 +114,8 @@ module tio_obb_levels
   logic ap_level;
   logic ap_header_write;
   logic ap_post_kind;
+  logic ap_publish;
+  logic ap_unbuilt;
   side_header_t ap_side;
   side_header_t ap_side_level;
   side_header_t ap_side_after;
@@ -133,6 +135,7 @@ module tio_obb_levels
   result_t ap_res_nxt;
   copy_levels_t ap_copy_nxt;
   logic seen_level_r;
+  logic seen_event_r;
 
   // Write and result, L+3
   logic wr_res_valid_r;
@@ -336,35 +339,40 @@ module tio_obb_levels
 
   // Exhaustion is judged at the message's last slot. A MODIFY that keeps its
   // price ends with an OP_NONE, which carries the side of its level
-  // operation, so the level operation of the slot before is remembered.
+  // operation, so the level operation of the slot before is remembered. Each
+  // PUBLISH slot judges its own side.
   assign ap_side_after = ap_level ? ap_side_level : ap_side;
-  assign ap_judged = ap_op_r.op_last && (ap_level || (ap_op_r.kind == OP_NONE && seen_level_r));
+  assign ap_publish = ap_op_r.kind == OP_PUBLISH;
+  assign ap_judged = (ap_op_r.op_last && (ap_level || (ap_op_r.kind == OP_NONE && seen_level_r)))
+      || ap_publish;
   assign ap_exhausted = ap_judged && ap_side_after.deep != '0
       && ap_side_after.levels < nlevels_t'(EXHAUSTED_BELOW);
 
+  // A turn is only useful when the first slot of the message left an event
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       seen_level_r <= 1'b0;
+      seen_event_r <= 1'b0;
     end else if (ap_valid_r && ap_op_r.kind != OP_MAINT) begin
       seen_level_r <= ap_level && !ap_op_r.op_last;
+      seen_event_r <= ap_level && !ap_op_r.op_last && ap_res_nxt.event_valid;
     end
   end
 
-  // Instrument state
+  // Instrument state. PUBLISH clears unbuilt before it judges its side.
+  assign ap_unbuilt = ap_header_r.unbuilt && !ap_publish;
   assign ap_mark = (ap_level && (ap_no_level || ap_overflow)) || ap_exhausted
       || ap_op_r.kind == OP_MARK;
-  assign ap_marked = !ap_header_r.unbuilt && (ap_header_r.marked || ap_mark);
+  assign ap_marked = !ap_unbuilt && (ap_header_r.marked || ap_mark);
   assign ap_post_try = ap_post_kind && ap_marked && !ap_header_r.posted;
 
   always_comb begin
     ap_header_nxt = ap_header_r;
     ap_header_nxt.sides[ap_op_r.side] = ap_side_after;
     ap_header_nxt.marked = ap_marked;
+    ap_header_nxt.unbuilt = ap_unbuilt;
     if (ap_op_r.kind == OP_CLEAR) begin
       ap_header_nxt = HEADER_UNBUILT;
-    end
-    if (ap_op_r.kind == OP_PUBLISH) begin
-      ap_header_nxt.unbuilt = 1'b0;
     end
   end
 
@@ -385,8 +393,8 @@ module tio_obb_levels
         ap_res_nxt.event_data.opcode = ap_event_opcode;
       end
     end
-    ap_res_nxt.turn = ap_exhausted && !ap_header_r.unbuilt;
-    if (ap_op_r.kind == OP_PUBLISH) begin
+    ap_res_nxt.turn = ap_exhausted && seen_event_r;
+    if (ap_publish) begin
       ap_res_nxt.publish = 1'b1;
       for (int unsigned k = 0; k < NUM_EVENT_LEVELS; k++) begin
         if (nlevels_t'(k) < ap_side.levels) begin

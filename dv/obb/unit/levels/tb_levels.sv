@@ -27,6 +27,7 @@ module tb_levels;
   localparam int unsigned AVOID_INSTR = 102;
   localparam int unsigned REACH_INSTR = 103;
   localparam int unsigned UNBUILT_INSTR = 104;
+  localparam int unsigned PUBLISH_INSTR = 105;
   localparam int unsigned RECOVERY_FIRST = 110;
   localparam int unsigned RECOVERY_COUNT = 20;
   localparam int unsigned NUM_BUSY = 5;
@@ -123,6 +124,8 @@ module tb_levels;
     COV_EXHAUSTED,
     COV_EXHAUST_AVOIDED,
     COV_EXHAUST_TURN,
+    COV_EXHAUST_NO_TURN,
+    COV_PUBLISH_EXHAUSTED,
     COV_RESYNC,
     COV_UNBUILT_DROP,
     COV_MARK_OP,
@@ -161,6 +164,8 @@ module tb_levels;
       10,  // exhausted
       1,  // exhaustion avoided within one MODIFY
       5,  // exhaustion reached within one MODIFY
+      1,  // exhaustion reached within one MODIFY whose first slot left no event
+      4,  // PUBLISH slots of an exhausted side
       100,  // events turned into resync
       50,  // events of unbuilt instruments dropped
       20,  // OP_MARK
@@ -204,6 +209,7 @@ module tb_levels;
   bit                                       ref_message_level;
   bit                                       ref_first_exhausted;
   bit                                       ref_first_event;
+  bit                                       ref_first_level;
   logic            [        APB_DATA_W-1:0] ref_copy            [BOOK_WORD_COUNT];
 
   // Stimulus state
@@ -487,6 +493,7 @@ module tb_levels;
     bit              exhausted;
     bit              mark;
     bit              post_kind;
+    bit              turn;
 
     instr = int'(ref_op.instr);
     side = ref_op.side;
@@ -499,6 +506,7 @@ module tb_levels;
     no_level = 1'b0;
     held = 1'b0;
     exhausted = 1'b0;
+    turn = 1'b0;
     mark = 1'b0;
     opcode = EV_UPDATE;
     rank = 0;
@@ -517,6 +525,11 @@ module tb_levels;
       end
       OP_PUBLISH: begin
         ref_unbuilt[instr] = 1'b0;
+        if (ref_exhausted(instr, side)) begin
+          exhausted = 1'b1;
+          mark = 1'b1;
+          cov[COV_PUBLISH_EXHAUSTED]++;
+        end
         e.res.publish = 1'b1;
         e.res.event_data.instr = ref_op.instr;
         e.res.event_data.side = side;
@@ -542,6 +555,7 @@ module tb_levels;
       if (ref_op.kind == OP_LEVEL && !ref_op.op_last) begin
         ref_first_exhausted = ref_exhausted(instr, side);
         ref_first_event = made_event && !ref_unbuilt[instr];
+        ref_first_level = 1'b1;
       end
       if (ref_op.kind == OP_LEVEL) begin
         ref_message_level = 1'b1;
@@ -551,8 +565,11 @@ module tb_levels;
           exhausted = 1'b1;
           mark = 1'b1;
           cov[COV_EXHAUSTED]++;
+          turn = ref_first_event;
           if (ref_first_event) begin
             cov[COV_EXHAUST_TURN]++;
+          end else if (ref_first_level) begin
+            cov[COV_EXHAUST_NO_TURN]++;
           end
         end else if (ref_message_level && ref_first_exhausted) begin
           cov[COV_EXHAUST_AVOIDED]++;
@@ -560,6 +577,7 @@ module tb_levels;
         ref_message_level = 1'b0;
         ref_first_exhausted = 1'b0;
         ref_first_event = 1'b0;
+        ref_first_level = 1'b0;
       end
     end
 
@@ -582,7 +600,7 @@ module tb_levels;
         end
       end
     end
-    e.res.turn = exhausted && !ref_unbuilt[instr];
+    e.res.turn = turn;
 
     // Recovery post
     post_kind  = ref_op.kind inside {OP_NONE, OP_LEVEL, OP_MARK, OP_PUBLISH};
@@ -1127,6 +1145,7 @@ module tb_levels;
   function automatic void directed_exhaustion(input int instr, input side_e side, input bit reach);
     int          id   [$];
     int unsigned base;
+    int          deep;
 
     base = 100;
     d_instr(STIM_PUBLISH, instr, SIDE_BID, 0);
@@ -1135,18 +1154,54 @@ module tb_levels;
         id.push_back(d_add(instr, side, side_price(side, base, i), 10 + i));
       end
     end
-    void'(d_add(instr, side, side_price(side, base, 40), 3));  // deep
+    deep = d_add(instr, side, side_price(side, base, 40), 3);
     for (int i = ROW_LEVELS - 1; i >= VISIBLE_LEVELS; i--) begin
       d_order(STIM_DELETE, id[i], 0, 0);
     end
     d_instr(STIM_BOOK, instr, side, 0);
     if (reach) begin
       d_order(STIM_MODIFY, id[3], side_price(side, base, 50), 44);
+      d_order(STIM_MODIFY, deep, side_price(side, base, 45), 6);  // deep to deep, no turn
     end else begin
       d_order(STIM_MODIFY, id[3], side_price(side, base, 4), 44);
       d_order(STIM_DELETE, id[0], 0, 0);  // exhausted by one delete
     end
     d_instr(STIM_BOOK, instr, side, 0);
+  endfunction
+
+  // A snapshot that leaves a side with deep orders and fewer than 16 levels.
+  // Its PUBLISH counts and marks once for each such side, and the first
+  // instrument's post tries find no room.
+  function automatic void directed_publish_exhaustion(input int instr, input bit bid_short,
+                                                      input bit ask_short, input bit no_room);
+    int id[$];
+
+    for (int side_index = 0; side_index < SIDES; side_index++) begin
+      side_e side;
+      side = side_e'(side_index);
+      id.delete();
+      if ((side == SIDE_BID) ? bid_short : ask_short) begin
+        for (int i = 0; i <= ROW_LEVELS; i++) begin
+          id.push_back(d_add(instr, side, side_price(side, 500, i), 20 + i));
+        end
+        for (int i = 0; i <= ROW_LEVELS - VISIBLE_LEVELS; i++) begin
+          d_order(STIM_DELETE, id[i], 0, 0);
+        end
+      end else begin
+        for (int i = 0; i < 3; i++) begin
+          void'(d_add(instr, side, side_price(side, 500, i), 20 + i));
+        end
+      end
+    end
+    if (no_room) begin
+      d_instr(STIM_ROOM, 0, SIDE_BID, ROOM_LOW);
+    end
+    d_instr(STIM_PUBLISH, instr, SIDE_BID, 0);
+    d_instr(STIM_ROOM, 0, SIDE_BID, ROOM_HIGH);
+    d_instr(STIM_BOOK, instr, SIDE_BID, 0);
+    void'(d_add(instr, SIDE_ASK, side_price(SIDE_ASK, 500, 3), 9));
+    d_instr(STIM_BOOK, instr, SIDE_ASK, 0);
+    d_instr(STIM_ROOM, 0, SIDE_BID, ROOM_RANDOM);
   endfunction
 
   // Errors of an unbuilt instrument are counted but neither mark nor post it
@@ -1186,6 +1241,10 @@ module tb_levels;
     directed_exhaustion(AVOID_INSTR, SIDE_BID, 1'b0);
     directed_exhaustion(REACH_INSTR, SIDE_ASK, 1'b1);
     directed_unbuilt();
+    directed_publish_exhaustion(PUBLISH_INSTR, 1'b1, 1'b1, 1'b1);
+    directed_publish_exhaustion(PUBLISH_INSTR + 1, 1'b1, 1'b0, 1'b0);
+    directed_publish_exhaustion(PUBLISH_INSTR + 2, 1'b0, 1'b1, 1'b0);
+    directed_publish_exhaustion(PUBLISH_INSTR + 3, 1'b0, 1'b0, 1'b0);
     directed_recovery();
     for (int i = 0; i < NUM_BUSY; i++) begin
       d_instr(STIM_PUBLISH, BUSY_INSTR[i], SIDE_BID, 0);
@@ -1316,6 +1375,7 @@ module tb_levels;
       ref_message_level = 1'b0;
       ref_first_exhausted = 1'b0;
       ref_first_event = 1'b0;
+      ref_first_level = 1'b0;
       last_op_valid = 1'b0;
       foreach (ref_copy[w]) begin
         ref_copy[w] = '0;
@@ -1368,6 +1428,7 @@ module tb_levels;
     ref_message_level = 1'b0;
     ref_first_exhausted = 1'b0;
     ref_first_event = 1'b0;
+    ref_first_level = 1'b0;
     foreach (cov[i]) begin
       cov[i] = 0;
     end
