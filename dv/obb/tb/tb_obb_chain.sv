@@ -1,5 +1,5 @@
 // The builder's event stream into the trigger, each checked by its own model
-module tb_chain;
+module tb_obb_chain;
   timeunit 1ps;
   timeprecision 1ps;
 

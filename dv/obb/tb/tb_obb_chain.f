@@ -14,7 +14,7 @@ dv/obb/tb/tio_obb_tb_msg_if.sv
 dv/obb/tb/tio_obb_tb_event_if.sv
 dv/obb/tb/tio_obb_tb_pkg.sv
 dv/obb/tb/tio_obb_tb_tests.sv
-dv/obb/tb/tb_chain.sv
+dv/obb/tb/tb_obb_chain.sv
 dv/obb/model/tio_obb_model.c
 dv/obb/model/tio_obb_model_book.c
 dv/model/tio_model.c
