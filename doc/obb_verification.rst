@@ -1,0 +1,275 @@
+Tioga-OBB verification
+======================
+
+Testbench
+---------
+
+The top-level testbench ``tb_obb`` drives ``tio_obb`` at its ports with the
+default sizes (4,096 instruments, 4,096 buckets per bank) and leaves almost
+every expected value to the reference model. It is written from the Tioga-OBB
+interface specification and never looks inside the block. The clock runs at
+390.625 MHz and ``i_rst_n`` is held low for the first 16 cycles. The test body
+starts in the first cycle out of reset, so its first access lands there.
+
+Every input is driven with a nonblocking assignment just after a rising edge,
+and one monitor samples all ports at the rising edge. Each cycle it calls the
+model in the order of the model's contract: reset while ``i_rst_n`` is low,
+then a message handshake, the setup phase of an APB transfer, a completed APB
+transfer, an event handshake and ``o_irq``. The model checks every event,
+read value, ``PSLVERR`` and ``o_irq`` as they happen and prints an ``ERROR``
+line on a mismatch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Function
+   * - ``apb_master``
+     - APB4 transfers without idle cycles between them. ``PSTRB``, ``PPROT``
+       and the write data of reads are random, because the block ignores
+       them. A reset ends a transfer that waits for ``PREADY``.
+   * - ``msg_driver``
+     - Messages from a queue, each after zero or more idle cycles. Idle
+       cycles carry random ``TDATA`` and ``TLAST``.
+   * - ``event_sink``
+     - Drives ``i_m_tready``: always high, high with a set probability, or
+       low for a set stretch of every period.
+   * - ``env``
+     - The three above, message builders for every opcode (unused fields
+       random), window and counter reads, reset, and ``settle``, which waits
+       until every queued message is in and the model owes no event.
+   * - ``feed``
+     - A stateful order feed: live orders by instrument, prices around a
+       best that moves, hot and cold instruments, packets of random length,
+       snapshots (CLEAR, the book again, PUBLISH), a CLEAR every N slots and
+       injected errors.
+   * - monitor
+     - Model calls, logs of handshakes and events, slot count by the rate
+       rules, input hold and ``o_s_tready`` low runs, APB access times and
+       the rise of ``o_s_tready`` after every reset.
+   * - ``tio_obb_tb_cover``
+     - Cover points at the ports: every opcode, malformed messages with and
+       without ``TLAST``, every event opcode, level 15, open packets, long
+       stalls and the interrupt.
+
+A test is one class in ``tio_obb_tb_test_pkg``, selected with
+``+TEST=<name>``. At the end the sink is set ready and the testbench waits
+until the model owes no event, then calls ``tio_obb_model_final`` with
+``drained`` set. ``TEST PASSED`` is printed only when the model and the
+testbench found no error, the model made at least one check and the test's
+minimum, and the test's minimum of events left the block. A watchdog ends a
+hung test with an ``ERROR`` line.
+
+Directed tests also check the values that follow directly from their
+stimulus: every field of the events of the level table cases, counter deltas,
+N, D and the state bits in the book window, and the order window after
+duplicates, FULL and CLEARs. These checks do not depend on the model, so a
+fault shared by the model and the RTL is still caught.
+
+The monitor itself checks these rules of the specification:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - ``a_event_hold``
+     - ``o_m_tvalid``, ``o_m_tdata`` and ``o_m_tlast`` hold until the
+       handshake.
+   * - ``a_event_spare_zero``
+     - Event bits that the format does not list are zero.
+   * - ``a_event_known``, ``a_controls_known``, ``a_apb_response_known``
+     - No unknown bits on an event, on the handshake outputs and ``o_irq``,
+       or on a completed APB response.
+   * - ``a_reset_idle``
+     - ``o_s_tready``, ``o_m_tvalid`` and ``o_pready`` are low in reset.
+   * - access time
+     - Every access other than a window write completes within four cycles.
+   * - sweep
+     - After each reset ``o_s_tready`` stays low for at least 4,096 cycles
+       and is high again within 16 cycles after that.
+
+Model hookup
+------------
+
+The model is linked into both simulators through DPI-C, with the imports of
+``dv/obb/tb/tio_obb_model_dpi.svh``. Its helpers (live orders, the bucket of
+an id, the count of a bucket, the recovery level) only build stimulus and
+are never an expected value. The FULL case crafts ids whose buckets match in
+both banks with the bucket helper, and the testbench's own copy of the hash
+mix (including the example of the specification, 0x123456 to 0x575) must
+agree with it.
+
+The chained testbench ``tb_obb_chain`` feeds the builder's event stream straight
+into the trigger ``tio_obt``. Each block has its own model, the builder's
+through the calls above and the trigger's through its own contract, and the
+trigger's instruments are mapped and subscribed over APB as in the trigger's
+tests. The test passes only when both models found no error.
+
+Test plan
+---------
+
+Every test uses a fixed seed and runs with the assertions on. Tests named
+``obb_*`` in ``dv/tests/list.txt`` belong to the builder. Several check a
+finding of the design review, named in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Test
+     - Stimulus and checks besides the model
+     - Review finding
+   * - ``smoke``
+     - PUBLISH, one order a side, a DELETE. ``smoke_random_init`` runs it
+       from a random state of every flop and memory.
+     -
+   * - ``opcodes``
+     - Every opcode with its events, CLEAR dropping orders, ADD on an
+       unbuilt instrument, PUBLISH of a kept book, CLEAR_ALL holding
+       ``o_s_tready`` low for the sweep, counters.
+     -
+   * - ``level_cases``
+     - On both sides: append, update, insert, remove with and without the
+       count reaching zero, change, MODIFY to a new best, REDUCE.
+     -
+   * - ``full_row``
+     - 32 levels, delete with an incoming level 16, level 31 falling out,
+       deep adds with the row full and at 31 levels, deep remove, deep
+       changes, REDUCE over on a deep order, exhaustion at 15 levels.
+     -
+   * - ``modify_exhaustion``
+     - 16 levels with a deep order: a MODIFY whose add step refills level
+       15 (no exhaustion), one whose order goes deep (resync delete), and a
+       deep order moved into the row.
+     - B5
+   * - ``errors_order``
+     - DUPLICATE under the same and another instrument, FULL with crafted
+       ids (bank placement checked), NOT_FOUND and found under another
+       instrument, post order in the recovery FIFO.
+     -
+   * - ``errors_level``
+     - OVERFLOW above 2^32 - 1, below zero and by a change, REDUCE over.
+     -
+   * - ``malformed``
+     - Eight kinds of malformed message, each inside a packet, closing one
+       and alone.
+     -
+   * - ``unbuilt_errors``
+     - Errors of an unbuilt instrument counted, not marked, not posted,
+       then PUBLISH and an error that posts.
+     - B1
+   * - ``recovery_overflow``
+     - 17 marked instruments: the 17th stays unposted, every slot of it
+       counts a try (two for a MODIFY), the FIFO is drained and the next
+       operation posts it. ``o_irq`` with ``IRQ_EN``.
+     - B2
+   * - ``clear_list``
+     - Four CLEARs of one instrument with its ids added back in between,
+       17 CLEARs at once. Input hold against 32 x ``BUCKETS`` cycles.
+     - B4
+   * - ``back_to_back``
+     - One order, one bucket pair, one row and one instrument in
+       consecutive slots, including both operations of MODIFYs.
+     -
+   * - ``publish_clear_traffic``
+     - Snapshots and PUBLISH bursts among traffic on other instruments.
+     -
+   * - ``publish_packets``
+     - Two and four PUBLISHes in one open packet, a PUBLISH between ADDs and
+       one closed by a malformed message.
+     -
+   * - ``clear_all``
+     - CLEAR_ALL with and without ``TLAST`` among traffic. No event of a
+       later message, ``CTRL`` kept, FIFO empty.
+     -
+   * - ``windows_traffic``
+     - Book and order window reads at full message rate. Window writes
+       complete within 64 cycles.
+     - B3
+   * - ``backpressure_random``, ``backpressure_long``
+     - Output ready 40 % of cycles, or low for 5,000 of every 8,000.
+     -
+   * - ``reset_traffic``
+     - Reset in traffic with a message and a STATUS read in the first cycle
+       after it, counters zero, no event before PUBLISH. Reset during a
+       window write and during the sweep.
+     - B1
+   * - ``registers``
+     - Reset values, unlisted and read-only addresses, ``CTRL``, a window
+       write during the sweep.
+     -
+   * - ``random_feed_1`` to ``_3``, ``random_init``
+     - 64 instruments, 4 hot, 3 % errors, snapshots, gaps, output ready
+       85 %, recovery by snapshot on every posted instrument.
+     - B2
+   * - ``throughput``, ``latency``, ``capacity_random``,
+       ``capacity_sequential``, ``recovery_burst``
+     - The measurements below.
+     - B4
+   * - ``chain``
+     - The builder's stream into the trigger, both models.
+     -
+
+``NO_LEVEL`` has no directed test. A live order is either in a stored level
+or deep, and every deep order is worse than every stored level, so a remove
+or change always finds its level or has k = N with D > 0. The rule cannot be
+reached from the ports, and every directed test checks that the counter stays
+at zero.
+
+The findings are: B1, an unbuilt instrument (also after reset) must send
+nothing and post nothing. B2, an instrument that finds the recovery FIFO full
+must be posted at a later slot. B3, a window copy must hold whole messages
+only. B4, CLEAR must wait for the clear list without losing an epoch. B5,
+exhaustion is judged once per message, after both operations of a MODIFY.
+
+Measurements
+------------
+
+Each measurement is printed by its test and checked there against the
+specification. The figures below were taken in the simulator with
+``make test TESTS="obb_throughput obb_latency obb_capacity_random
+obb_capacity_sequential obb_recovery_burst"``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Target
+     - Measured
+   * - ``throughput``
+     - 100,000 messages at full rate, a CLEAR every 512 slots: at most
+       32/15 cycles a slot plus 32 cycles
+     - 124,395 slots in 248,785 cycles (2.000 cycles a slot)
+   * - ``latency``
+     - At most 14 cycles from the closing handshake to the event
+     - 9 to 10 cycles, 24 samples in both phases
+   * - ``capacity_random``
+     - 32,768 live orders through 1,000,000 messages, no FULL
+     - 0 FULL, 32,768 live orders
+   * - ``capacity_sequential``
+     - As above with sequential ids
+     - 22 FULL during the churn, none in the fill (known failure)
+   * - ``recovery_burst``
+     - Input hold at most 32 x ``BUCKETS`` = 131,072 cycles
+     - 7,000 cycles, 48 instruments recovered in 18,734 cycles
+
+The long tests take about a minute each in the simulator.
+
+Known failures
+--------------
+
+Failing tests stay in the list and are named with their reason in
+``dv/tests/known_failures.txt`` until the RTL or the specification is fixed.
+
+``registers`` fails because reads of the unlisted addresses 0x214, 0x218 and
+0x220, next to the order window, complete without ``PSLVERR`` (writes to
+them are refused as they should be). The model accepts these reads too.
+
+``capacity_sequential`` fails with ``FULL``, and the model agrees, so the
+block follows the specified hash mix. Both bucket functions are linear in
+the id bits over GF(2), so dense runs of ids fill bucket pairs together far
+more often than random ids do.
