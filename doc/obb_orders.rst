@@ -95,7 +95,8 @@ Slot pipeline
      - Work
    * - S
      - Hash the id, read both buckets (ADD, MODIFY, REDUCE, DELETE, and MAINT
-       with ``order``) and the epoch word (ADD, CLEAR)
+       with ``order``) and the epoch word (ADD, MODIFY, REDUCE, DELETE,
+       CLEAR)
    * - S+1
      - Take the words with forwarding, compare 16 tags and 16 instruments,
        judge every way live or dead against the clear list, pick the
@@ -113,7 +114,10 @@ found, side and price change from the MODIFY slot before it, which the unit
 keeps in three registers written at the MODIFY's S+2.
 
 A way is *live* when it is valid and not dead, and a slot uses only the live
-ways:
+ways. For a message slot, a way of the slot's own instrument whose epoch is
+not the instrument's current epoch counts as dead as well, whatever the list
+holds. With a correct list this never changes the outcome, and it keeps a
+stale way of the instrument from being found if the list were ever wrong.
 
 * found is a live way with the slot's tag and instrument, in either bank.
 * An ADD is a DUPLICATE when a live way has the slot's tag, whatever the
@@ -206,17 +210,20 @@ CLEAR, PUBLISH and CLOSE slots read no bucket, so every tile is free for the
 sweep in them. With ``BUCKETS`` = 256 the bank is a single tile and the sweep
 steps only in those slots.
 
-An entry leaves the list when the sweep cleans the pair just before the
-entry's ``position``. By then every pair has been read after the entry's
-latest CLEAR, so no way of its stale epochs is left. For example, with 4,096
-pairs, a CLEAR that finds the sweep at pair 100 leaves the list when the step
-of pair 99 is cleaned, 4,096 steps later.
+An entry's round is over when the sweep cleans the pair just before the
+entry's ``position``, and the entry leaves after that step's write-back in
+S+3. By then every pair has been read after the entry's latest CLEAR, so no
+way of its stale epochs is left. For example, with 4,096 pairs, a CLEAR that
+finds the sweep at pair 100 leaves the list after the step of pair 99 is
+written, 4,096 steps later. A CLEAR of the same instrument between the clean
+and the write-back restarts the entry, which then stays.
 
 When the list has an entry and eight slots in a row pass without a step, the
 unit raises ``o_sweep_req``, and it drops the request at the next step. The
 ingress then gives at least one maintenance slot in every ``MAINT_INTERVAL``
-slots, so the sweep steps at least every 16 slots and a round takes at most
-32 x ``BUCKETS`` cycles. Under random traffic at the default size a reading
+slots, so the sweep steps at least every 32 slots. While a CLEAR waits the
+ingress sends only maintenance slots and the sweep steps in each, so a held
+CLEAR waits at most one round of 2 x ``BUCKETS`` cycles plus a few slots. Under random traffic at the default size a reading
 slot blocks the sweep's tile with a chance of about one in eight, so we expect
 rounds of a little over 2 x ``BUCKETS`` cycles and about nine entries on the
 list at one CLEAR every 512 slots. The testbench checks that such CLEARs never
@@ -234,9 +241,12 @@ is not live.
 Memory sweep and flush
 ----------------------
 
-While ``i_init_valid`` is high the unit writes an empty bucket to both banks
-at ``i_init_addr`` and a zero epoch word at ``i_init_addr``. Addresses at or
-beyond a memory's depth are ignored. ``i_flush`` empties the clear list and
+While ``i_init_valid`` is high the unit writes a zero epoch word at
+``i_init_addr``, and one cycle later an empty bucket to both banks at the same
+address. The banks register the sweep inputs because they fan out to every
+tile. The ingress starts its first slot two cycles after the sweep, so the
+last bucket write is done by then, which an assertion in each bank checks.
+Addresses at or beyond a memory's depth are ignored. ``i_flush`` empties the clear list and
 resets the sweep position and request. A reset does the same to the list and
 the pipeline, and the memories are cleaned by the memory sweep that follows.
 
@@ -293,7 +303,7 @@ order window, and the dead ids are added again. The clear list is checked
 from outside: ``o_clear_ok`` must be low after a CLEAR, when 16 instruments
 were cleared less than a round ago, and when an instrument's last three
 CLEARs came less than a round apart. A CLEAR held longer than
-32 x ``BUCKETS`` cycles fails the test.
+2 x ``BUCKETS`` + 64 cycles fails the test.
 
 .. list-table::
    :header-rows: 1

@@ -66,7 +66,9 @@ module tio_obb_clear_list
   logic        [CLEAR_LIST_DEPTH-1:0] query_hit;
   logic        [CLEAR_LIST_DEPTH-1:0] update_hit;
   logic        [CLEAR_LIST_DEPTH-1:0] at_limit;
+  logic        [CLEAR_LIST_DEPTH-1:0] round_done;
   logic        [CLEAR_LIST_DEPTH-1:0] retire;
+  logic        [CLEAR_LIST_DEPTH-1:0] retire_wait_r   [2];
   logic                               list_full;
   logic        [         ENTRY_W-1:0] free_entry;
   position_t                          next_after_step;
@@ -107,12 +109,16 @@ module tio_obb_clear_list
   end
 
   // Retire after a full round. The step that read the pair just before an
-  // entry's position has cleaned the last pair of its round.
+  // entry's position has cleaned the last pair of its round in S+1, and the
+  // entry leaves after that step's write-back in S+3. A CLEAR of the
+  // instrument in between restarts the entry instead.
   assign next_after_step = step_position_r + 1'b1;
 
   always_comb begin
     for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
-      retire[entry] = step_r && entry_r[entry].valid && entry_r[entry].position == next_after_step;
+      round_done[entry] = step_r && entry_r[entry].valid
+          && entry_r[entry].position == next_after_step;
+      retire[entry] = retire_wait_r[1][entry];
     end
   end
 
@@ -173,6 +179,8 @@ module tio_obb_clear_list
       position_r <= '0;
       step_r <= 1'b0;
       step_position_r <= '0;
+      retire_wait_r[0] <= '0;
+      retire_wait_r[1] <= '0;
       wait_r <= '0;
       sweep_req_r <= 1'b0;
     end else begin
@@ -180,6 +188,8 @@ module tio_obb_clear_list
       position_r <= position_nxt;
       step_r <= i_step;
       step_position_r <= position_r;
+      retire_wait_r[0] <= round_done;
+      retire_wait_r[1] <= retire_wait_r[0] & ~(i_update ? update_hit : '0);
       wait_r <= wait_nxt;
       sweep_req_r <= sweep_req_nxt;
     end
@@ -221,7 +231,7 @@ module tio_obb_clear_list
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_update |-> update_current == '0 || update_current == (epoch_mask_t'(1) << i_update_epoch));
   a_update_not_with_step_done :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_update && step_r));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_update && (step_r || |retire)));
   a_step_in_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_step |-> i_slot_valid && o_active);
 

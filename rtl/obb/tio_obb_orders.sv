@@ -179,6 +179,8 @@ module tio_obb_orders
   logic                                   epoch_init_hit;
 
   // Clear list
+  logic                                   s1_own_epoch;
+  epoch_t                                 epoch_now;
   entry_mask_t                            entry_valid;
   entry_instr_t                           entry_instr;
   entry_stale_t                           entry_stale;
@@ -254,7 +256,8 @@ module tio_obb_orders
   assign slot_reads_banks = i_slot_valid && (i_slot.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE,
                                                                  SLOT_DELETE}
                                              || (i_slot.kind == SLOT_MAINT && i_slot.order));
-  assign slot_reads_epoch = i_slot_valid && i_slot.kind inside {SLOT_ADD, SLOT_CLEAR};
+  assign slot_reads_epoch = i_slot_valid
+      && i_slot.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE, SLOT_DELETE, SLOT_CLEAR};
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
@@ -357,7 +360,11 @@ module tio_obb_orders
   assign epoch_word = (epoch_write_r && epoch_write_addr_r == s1_epoch_addr_r) ?
       epoch_write_data_r : epoch_ram_rdata;
 
-  // Liveness of the read words
+  // Liveness of the read words. A way of the slot's own instrument also
+  // needs the instrument's current epoch, whatever the list holds.
+  assign s1_own_epoch = s1_slot_r.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE, SLOT_DELETE};
+  assign epoch_now = epoch_word[EPOCH_SEL_W'(s1_slot_r.instr)*EPOCH_W+:EPOCH_W];
+
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int way = 0; way < NUM_WAYS; way++) begin
@@ -368,7 +375,8 @@ module tio_obb_orders
           entry_valid,
           entry_instr,
           entry_stale
-        );
+        ) && !(s1_own_epoch && read_bucket[bank][way].instr == s1_slot_r.instr &&
+               read_bucket[bank][way].epoch != epoch_now);
         sweep_live[bank][way] = way_live(
           sweep_bucket[bank][way].valid,
           sweep_bucket[bank][way].instr,
@@ -410,7 +418,7 @@ module tio_obb_orders
       s2_epoch_addr_r <= s1_epoch_addr_r;
       s2_epoch_word_r <= epoch_word;
       s2_table_full_r <= read_live_count[read_insert_bank] == way_count_t'(NUM_WAYS);
-      s2_epoch_r <= epoch_word[EPOCH_SEL_W'(s1_slot_r.instr)*EPOCH_W+:EPOCH_W];
+      s2_epoch_r <= epoch_now;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         s2_bucket_r[bank] <= s1_bucket_r[bank];
         s2_tag_r[bank] <= s1_tag_r[bank];

@@ -19,7 +19,7 @@ module tb_orders_core
 
   // A list entry stays for at least one round of one step a slot
   localparam longint unsigned MIN_ROUND = 2 * BUCKETS;
-  localparam longint unsigned MAX_CLEAR_HOLD = 32 * BUCKETS;
+  localparam longint unsigned MAX_CLEAR_HOLD = 2 * BUCKETS + 64;
   localparam int unsigned SUSTAIN_GAP = 512;
   localparam int unsigned ROUNDS = (BUCKETS > 1024) ? 4 : 12;
 
@@ -132,6 +132,7 @@ module tb_orders_core
   bit              have_head;
   message_t        head;
   bit              head_waited;
+  bit              head_released;
   longint unsigned head_since;
   bit              have_second;
   slot_t           second;
@@ -826,6 +827,7 @@ module tb_orders_core
       head = next_message();
       have_head = 1'b1;
       head_waited = 1'b0;
+      head_released = 1'b0;
       head_since = cycle;
       seq++;
     end
@@ -842,13 +844,21 @@ module tb_orders_core
                       head.instr));
     end
 
+    if (have_head && head.kind == SLOT_CLEAR && head_waited && !head_released && clear_ok) begin
+      head_released = 1'b1;
+      if (cycle - head_since > longest_hold) begin
+        longest_hold = cycle - head_since;
+      end
+    end
+
     if (!order_request && chance(2)) begin
       new_order_request();
     end
     want_maint = (sweep_req || order_request) && since_maint >= MAINT_INTERVAL - 1;
     want_maint = want_maint || chance(3) || (order_request && chance(20));
     want_maint = want_maint || !have_head;
-    if (phase == PHASE_AUDIT && !order_request && audit_ids.size() > 0) begin
+    if (phase == PHASE_AUDIT && !order_request && audit_ids.size() > 0
+        && !(have_head && head.kind == SLOT_CLEAR && !clear_ok)) begin
       order_request = 1'b1;
       order_request_id = audit_ids.pop_front();
       want_maint = 1'b1;
@@ -866,6 +876,7 @@ module tb_orders_core
       maint = 1'b1;
       if (!head_waited) begin
         head_waited = 1'b1;
+        head_since = cycle;
         held_clears++;
         if (at_limit) begin
           limit_holds++;
@@ -889,9 +900,6 @@ module tb_orders_core
         slots_since_clear = 0;
         if (phase == PHASE_SUSTAIN) begin
           sustained++;
-        end
-        if (cycle - head_since > longest_hold) begin
-          longest_hold = cycle - head_since;
         end
       end
       if (head.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE, SLOT_DELETE}) begin
