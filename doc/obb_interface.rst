@@ -157,18 +157,31 @@ The message rules below use these terms:
 * The table has two banks of ``BUCKETS`` buckets with eight ways each. Every
   live order sits in one bucket of one bank.
 
-The bucket of an id in each bank comes from a mix of the 64 id bits, with
-W = log2(``BUCKETS``) and ``rotl`` a left rotation of the 64-bit value:
+The bucket of an id in each bank comes from a mix of the 64 id bits: four
+rounds of a Feistel network on the two 32-bit halves, with a round key of
+each bank, then a fold. With W = log2(``BUCKETS``) and ``rotl`` a left
+rotation of a 32-bit value:
 
 .. code-block:: text
 
-   bank 0:  x = id
-   bank 1:  x = id ^ rotl(id, 25) ^ rotl(id, 27)
+   f(r)     = (rotl(r, 1) & rotl(r, 8)) ^ rotl(r, 2)
+   K bank 0 = 0x243F6A88, 0x85A308D3, 0x13198A2E, 0x03707344
+   K bank 1 = 0xA4093822, 0x299F31D0, 0x082EFA98, 0xEC4E6C89
+
+   l = id[63:32], r = id[31:0]
+   for i = 0 to 3:  (l, r) = (r, l ^ f(r) ^ K[bank][i])
+   x = {l, r}
    bucket = XOR of the W-bit pieces of x, taken from bit 0 upwards
             (the top piece is zero-extended when 64 is not a multiple of W)
 
-For example, with W = 12 the bank 0 bucket of id ``0x0000_0000_0012_3456`` is
-``0x456 ^ 0x123 = 0x575``. The count of a bucket is the number of live orders
+Each round can be undone, so x, and with it the bucket and the other 64 - W
+bits of x, identify the id. For example, the id ``0x0000_0000_0012_3456``
+gives x = ``0x6E3C_7B2B_F3A4_BE4A`` and bucket ``0x67A`` in bank 0, and
+x = ``0xDE20_5851_4C1D_EF84`` and bucket ``0x4BE`` in bank 1, at W = 12. A
+linear mix (XOR and rotations alone) puts runs of sequential ids into the
+same bucket pairs too often, which the AND in f avoids.
+
+The count of a bucket is the number of live orders
 in it. An ADD whose id is not found anywhere (under any instrument) goes into
 the bank whose bucket has the smaller count, bank 0 when they are equal. When
 both buckets hold eight live orders the ADD fails (``FULL``). Which way an
