@@ -24,9 +24,18 @@ package tio_obb_pkg;
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned CLEAR_LIST_DEPTH = 16;
 
-  // Hash mix of bank 1: the order id XOR two left rotations of itself
   localparam int unsigned MIX_ROT_A = 25;
   localparam int unsigned MIX_ROT_B = 27;
+
+  // Hash mix: four Feistel rounds on the id's 32-bit halves, with round
+  // keys of each bank
+  localparam int unsigned MIX_ROUNDS = 4;
+  localparam logic [MIX_ROUNDS-1:0][31:0] MIX_KEYS_BANK0 = {
+    32'h0370_7344, 32'h1319_8A2E, 32'h85A3_08D3, 32'h243F_6A88
+  };
+  localparam logic [MIX_ROUNDS-1:0][31:0] MIX_KEYS_BANK1 = {
+    32'hEC4E_6C89, 32'h082E_FA98, 32'h299F_31D0, 32'hA409_3822
+  };
 
   // Level book
   localparam int unsigned NUM_ROW_LEVELS = 32;
