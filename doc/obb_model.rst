@@ -300,7 +300,7 @@ on a failure:
    * - Group
      - Cases
    * - Examples of the specification
-     - Bucket of 0x0000_0000_0012_3456 (0x575 in bank 0), the MODIFY across
+     - Buckets of 0x0000_0000_0012_3456 (0x67A and 0x4BE at W = 12), the MODIFY across
        a level with deep orders, level 31 falling out, deep adds and removes,
        exhaustion, PUBLISH events
    * - PUBLISH exhaustion

@@ -19,8 +19,7 @@ extern "C" {
 #define OBB_ROW_LEVELS 32u
 #define OBB_EVENT_LEVELS 16u
 #define OBB_RECOVERY_DEPTH 16u
-#define OBB_MIX_ROT_A 25u
-#define OBB_MIX_ROT_B 27u
+#define OBB_MIX_ROUNDS 4u
 #define OBB_QTY_MAX 0xFFFFFFFFu
 #define OBB_EVENT_QTY_MAX 0xFFFFFu
 #define OBB_BOOK_WORDS (1u + 3u * OBB_EVENT_LEVELS)

@@ -80,20 +80,35 @@ void obb_store_free(obb_store_t *store)
 
 // Bucket of an id
 
-static uint64_t rotate_left(uint64_t value, unsigned amount)
+static const uint32_t mix_keys[OBB_BANKS][OBB_MIX_ROUNDS] = {
+    {0x243F6A88u, 0x85A308D3u, 0x13198A2Eu, 0x03707344u},
+    {0xA4093822u, 0x299F31D0u, 0x082EFA98u, 0xEC4E6C89u}};
+
+static uint32_t rotate_left(uint32_t value, unsigned amount)
 {
-  return (value << amount) | (value >> (64u - amount));
+  return (value << amount) | (value >> (32u - amount));
+}
+
+static uint32_t round_function(uint32_t half)
+{
+  return (rotate_left(half, 1) & rotate_left(half, 8)) ^ rotate_left(half, 2);
 }
 
 unsigned obb_bucket_of(unsigned bucket_bits, unsigned bank, uint64_t id)
 {
-  uint64_t mixed = id;
+  uint32_t left = (uint32_t)(id >> 32);
+  uint32_t right = (uint32_t)id;
+  uint64_t mixed;
   uint64_t mask = (1ull << bucket_bits) - 1u;
   unsigned bucket = 0;
 
-  if (bank) {
-    mixed = id ^ rotate_left(id, OBB_MIX_ROT_A) ^ rotate_left(id, OBB_MIX_ROT_B);
+  for (unsigned round = 0; round < OBB_MIX_ROUNDS; round++) {
+    uint32_t next = left ^ round_function(right) ^ mix_keys[bank & 1u][round];
+    left = right;
+    right = next;
   }
+  mixed = ((uint64_t)left << 32) | right;
+
   for (unsigned shift = 0; shift < 64u; shift += bucket_bits) {
     bucket ^= (unsigned)((mixed >> shift) & mask);
   }

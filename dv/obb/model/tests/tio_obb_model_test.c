@@ -203,11 +203,11 @@ static void case_bucket_example(void)
 {
   begin("bucket example");
   reset_block(4096, 4096);
-  expect_value("bank 0 bucket of 0x123456", tio_obb_model_bucket(0, 0x123456u), 0x575);
-  expect_value("bank 1 bucket of 0x123456", tio_obb_model_bucket(1, 0x123456u), 0x435);
+  expect_value("bank 0 bucket of 0x123456", tio_obb_model_bucket(0, 0x123456u), 0x67A);
+  expect_value("bank 1 bucket of 0x123456", tio_obb_model_bucket(1, 0x123456u), 0x4BE);
   reset_block(SIZE, SIZE);
-  expect_value("bank 0 bucket, 8 bits", tio_obb_model_bucket(0, 0x123456u), 0x70);
-  expect_value("bank 1 bucket, 8 bits", tio_obb_model_bucket(1, 0x123456u), 0x13);
+  expect_value("bank 0 bucket, 8 bits", tio_obb_model_bucket(0, 0x123456u), 0xA1);
+  expect_value("bank 1 bucket, 8 bits", tio_obb_model_bucket(1, 0x123456u), 0xCD);
   expect_clean();
 }
 
