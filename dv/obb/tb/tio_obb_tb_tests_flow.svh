@@ -109,19 +109,14 @@ class test_publish_clear_traffic extends test_base;
     traffic.build_all();
     for (int unsigned round = 0; round < 20; round++) begin
       traffic.run(200);
-      // Each PUBLISH closes its packet here, so that none waits on another
-      // one in the same open packet
       if (round % 2 == 0) begin
         traffic.snapshot(FIRST + COUNT + round % 4);
-        traffic.flush();
       end else begin
         for (int unsigned index = 0; index < 4; index++) begin
           traffic.publish(FIRST + index);
-          traffic.flush();
         end
       end
       traffic.snapshot(FIRST + $urandom_range(COUNT - 1, 0));
-      traffic.flush();
     end
     traffic.flush();
     e.settle();

@@ -2,8 +2,7 @@
 // input hold in a recovery burst
 
 // Pops every posted instrument and takes a new snapshot of each, as the
-// feed handler does on an interrupt. Each snapshot closes its packet, so
-// that two PUBLISHes never share an open packet.
+// feed handler does on an interrupt
 task automatic recover(
   input env  e,
   input feed traffic
@@ -16,7 +15,6 @@ task automatic recover(
       break;
     end
     traffic.snapshot(int'(value[11:0]));
-    traffic.flush();
   end
 endtask
 
