@@ -69,21 +69,17 @@ W is log2(``BUCKETS``), 12 at the default size. The tag grows to 56 bits at
 Hash
 ----
 
-Bank 0 mixes nothing (x = id) and bank 1 uses x = id ^ rotl(id, 25) ^
-rotl(id, 27). The bucket is the XOR of the W-bit pieces of x from bit 0
-upwards and the tag is x[63:W]. Both mixes are invertible, so the bucket and
-the tag together give back the id, and a way needs no more than the tag to be
-matched. For example, with W = 12 the id ``0x0000_0000_0012_3456`` goes to
-bucket ``0x575`` of bank 0 with tag ``0x0_0000_0000_0123``.
+Each bank mixes the id with four Feistel rounds on its 32-bit halves, using
+the bank's round keys from the package (``MIX_KEYS_BANK0``,
+``MIX_KEYS_BANK1``). The bucket is the XOR of the W-bit pieces of the mixed
+value x from bit 0 upwards, and the tag is x[63:W]. Every round can be
+undone, so the bucket and the tag together give back the id, and a way needs
+no more than the tag to be matched. For example, with W = 12 the id
+``0x0000_0000_0012_3456`` goes to bucket ``0x67A`` of bank 0 with tag
+``0x6_E3C7_B2BF_3A4B``.
 
-The whole hash is a few levels of XOR, so it is done in cycle S in front of
-the memory address.
-
-Note that at W = 8 the bank 1 bucket is a fixed function of the bank 0
-bucket, because 64 is a multiple of 8 and the rotations keep every bit in its
-class modulo 8. Two ids that share a bank 0 bucket then always share the bank
-1 bucket as well, so at ``BUCKETS`` = 256 the table behaves as 256 buckets of
-sixteen ways. The other sizes do not have this property.
+The rounds are an AND, three rotations and two XORs each, so the whole hash
+is about a dozen gate levels in cycle S in front of the memory address.
 
 Slot pipeline
 -------------

@@ -81,15 +81,24 @@ module tio_obb_orders
   localparam int unsigned BUCKET_WORD_W = $bits(bucket_t);
 
   // Hash
-  function automatic order_id_t rotl(input order_id_t value, input int unsigned amount);
-    return (value << amount) | (value >> (ORDER_ID_W - amount));
+  function automatic logic [31:0] round_function(input logic [31:0] value);
+    return ({value[30:0], value[31]} & {value[23:0], value[31:24]}) ^ {value[29:0], value[31:30]};
   endfunction
 
+  // Four Feistel rounds on the id's halves, with the bank's round keys
   function automatic order_id_t mix(input int unsigned bank, input order_id_t id);
-    if (bank == 0) begin
-      return id;
+    logic [31:0] left;
+    logic [31:0] right;
+    logic [31:0] next_right;
+    left  = id[63:32];
+    right = id[31:0];
+    for (int round = 0; round < MIX_ROUNDS; round++) begin
+      next_right = left ^ round_function(right) ^
+          ((bank == 0) ? MIX_KEYS_BANK0[round] : MIX_KEYS_BANK1[round]);
+      left = right;
+      right = next_right;
     end
-    return id ^ rotl(id, MIX_ROT_A) ^ rotl(id, MIX_ROT_B);
+    return {left, right};
   endfunction
 
   function automatic bucket_index_t fold(input order_id_t value);

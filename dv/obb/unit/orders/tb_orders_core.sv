@@ -15,7 +15,6 @@ module tb_orders_core
   localparam int unsigned INIT_DEPTH = (INSTRUMENTS > BUCKETS) ? INSTRUMENTS : BUCKETS;
   localparam int unsigned INIT_ADDR_W = $clog2(INIT_DEPTH);
   localparam int unsigned BITS = $clog2(BUCKETS);
-  localparam int unsigned ROWS = 2 * BITS;
 
   // A list entry stays for at least one round of one step a slot
   localparam longint unsigned MIN_ROUND = 2 * BUCKETS;
@@ -115,8 +114,6 @@ module tb_orders_core
   expect_t                       expected    [$];
   longint unsigned               clear_times [instr_t][$];
 
-  // Hash solver rows: output bit r of both buckets as a mask of id bits
-  logic [ORDER_ID_W-1:0] hash_rows[ROWS];
   order_id_t hot_ids[HOT_PAIRS][HOT_IDS];
   order_id_t near_ids[HOT_IDS];
 
@@ -203,131 +200,117 @@ module tb_orders_core
     return ($urandom % 100) < percent;
   endfunction
 
-  // Hash of the specification, bucket and tag of an id in a bank
-  function automatic order_id_t mixed_id(input int bank, input order_id_t id);
-    order_id_t by_25;
-    order_id_t by_27;
-    by_25 = {id[ORDER_ID_W-26:0], id[ORDER_ID_W-1:ORDER_ID_W-25]};
-    by_27 = {id[ORDER_ID_W-28:0], id[ORDER_ID_W-1:ORDER_ID_W-27]};
-    return (bank == 0) ? id : (id ^ by_25 ^ by_27);
+  // Hash of the specification: four Feistel rounds on the halves of the id
+  // with the round keys of the bank, then a fold into W-bit pieces
+  localparam bit [31:0] ROUND_KEYS[2][4] = '{
+      '{32'h243F6A88, 32'h85A308D3, 32'h13198A2E, 32'h03707344},
+      '{32'hA4093822, 32'h299F31D0, 32'h082EFA98, 32'hEC4E6C89}
+  };
+
+  function automatic bit [31:0] rotate(input bit [31:0] value, input int amount);
+    return (value << amount) | (value >> (32 - amount));
   endfunction
 
-  function automatic int unsigned bucket_of(input int bank, input order_id_t id);
-    order_id_t rest;
+  function automatic bit [31:0] feistel(input bit [31:0] half);
+    return (rotate(half, 1) & rotate(half, 8)) ^ rotate(half, 2);
+  endfunction
+
+  function automatic order_id_t mixed_id(input int bank, input order_id_t id);
+    bit [31:0] high;
+    bit [31:0] low;
+    bit [31:0] previous_low;
+    high = id[63:32];
+    low = id[31:0];
+    for (int round = 0; round < 4; round++) begin
+      previous_low = low;
+      low = high ^ feistel(low) ^ ROUND_KEYS[bank][round];
+      high = previous_low;
+    end
+    return {high, low};
+  endfunction
+
+  function automatic order_id_t unmixed_id(input int bank, input order_id_t mixed);
+    bit [31:0] high;
+    bit [31:0] low;
+    bit [31:0] previous_high;
+    high = mixed[63:32];
+    low = mixed[31:0];
+    for (int round = 3; round >= 0; round--) begin
+      previous_high = low ^ feistel(high) ^ ROUND_KEYS[bank][round];
+      low = high;
+      high = previous_high;
+    end
+    return {high, low};
+  endfunction
+
+  function automatic int unsigned fold(input order_id_t value);
     int unsigned result;
-    rest = mixed_id(bank, id);
     result = 0;
-    while (rest != 0) begin
-      result ^= int'(rest & order_id_t'(BUCKETS - 1));
-      rest = rest >> BITS;
+    while (value != 0) begin
+      result ^= int'(value & order_id_t'(BUCKETS - 1));
+      value = value >> BITS;
     end
     return result;
   endfunction
 
-  // Ids that fall into given buckets, by solving the hash as a linear map
-  function automatic void build_hash_rows();
-    for (int row = 0; row < ROWS; row++) begin
-      hash_rows[row] = '0;
+  function automatic int unsigned bucket_of(input int bank, input order_id_t id);
+    return fold(mixed_id(bank, id));
+  endfunction
+
+  // The examples of the specification, at W = 12
+  function automatic void check_hash();
+    order_id_t id;
+    id = 64'h0000_0000_0012_3456;
+    if (mixed_id(0, id) != 64'h6E3C_7B2B_F3A4_BE4A || mixed_id(1, id) != 64'hDE20_5851_4C1D_EF84
+        || unmixed_id(1, mixed_id(1, id)) != id) begin
+      error("the testbench's hash differs from the examples of the specification");
     end
-    for (int bit_index = 0; bit_index < ORDER_ID_W; bit_index++) begin
-      order_id_t unit_id;
-      int unsigned both;
-      unit_id = order_id_t'(1) << bit_index;
-      both = bucket_of(0, unit_id) | (bucket_of(1, unit_id) << BITS);
-      for (int row = 0; row < ROWS; row++) begin
-        hash_rows[row][bit_index] = both[row];
-      end
+    if (BITS == 12 && (bucket_of(0, id) != 'h67A || bucket_of(1, id) != 'h4BE)) begin
+      error("the testbench's fold differs from the examples of the specification");
     end
   endfunction
 
-  function automatic order_id_t solve_id(input int unsigned bucket0, input int unsigned bucket1,
-                                         input bit both_banks, output bit solved);
-    logic [ORDER_ID_W-1:0] rows[ROWS];
-    bit target[ROWS];
-    int pivot[ROWS];
-    int used;
-    int rank;
+  // Ids in a given bank 0 bucket, made by undoing the mix of a chosen x
+  function automatic order_id_t id_in_bucket(input int unsigned bucket0);
+    order_id_t mixed;
     order_id_t id;
-    int unsigned both;
-    used = both_banks ? ROWS : BITS;
-    both = bucket0 | (bucket1 << BITS);
-    for (int row = 0; row < used; row++) begin
-      rows[row] = hash_rows[row];
-      target[row] = both[row];
-      pivot[row] = -1;
+    mixed = {$urandom, $urandom};
+    mixed[BITS-1:0] = mixed[BITS-1:0] ^ BITS'(fold(mixed) ^ bucket0);
+    id = unmixed_id(0, mixed);
+    if (bucket_of(0, id) != bucket0) begin
+      error($sformatf("id %h is not in bank 0 bucket %0d", id, bucket0));
     end
-    rank = 0;
-    for (int column = 0; column < ORDER_ID_W && rank < used; column++) begin
-      int found;
-      found = -1;
-      for (int row = rank; row < used; row++) begin
-        if (rows[row][column] && found < 0) begin
-          found = row;
-        end
-      end
-      if (found >= 0) begin
-        logic [ORDER_ID_W-1:0] swap_row;
-        bit swap_target;
-        swap_row = rows[found];
-        rows[found] = rows[rank];
-        rows[rank] = swap_row;
-        swap_target = target[found];
-        target[found] = target[rank];
-        target[rank] = swap_target;
-        for (int row = 0; row < used; row++) begin
-          if (row != rank && rows[row][column]) begin
-            rows[row] ^= rows[rank];
-            target[row] ^= target[rank];
-          end
-        end
-        pivot[rank] = column;
-        rank++;
-      end
-    end
-    id = {$urandom, $urandom};
-    for (int row = 0; row < rank; row++) begin
-      id[pivot[row]] = 1'b0;
-    end
-    for (int row = 0; row < rank; row++) begin
-      id[pivot[row]] = target[row] ^ (^(rows[row] & id));
-    end
-    solved = bucket_of(0, id) == bucket0 && (!both_banks || bucket_of(1, id) == bucket1);
     return id;
   endfunction
 
-  function automatic order_id_t solve_checked(input int unsigned bucket0,
-                                              input int unsigned bucket1, input bit both_banks);
+  // Ids in a given pair of buckets, by trying ids of the bank 0 bucket
+  function automatic order_id_t id_in_pair(input int unsigned bucket0, input int unsigned bucket1);
     order_id_t id;
-    bit solved;
-    id = solve_id(bucket0, bucket1, both_banks, solved);
-    if (!solved) begin
-      error($sformatf("hash solver gave %h for buckets %0d %0d", id, bucket0, bucket1));
+    for (int attempt = 0; attempt < 64 * BUCKETS; attempt++) begin
+      id = id_in_bucket(bucket0);
+      if (bucket_of(1, id) == bucket1) begin
+        return id;
+      end
     end
+    error($sformatf("no id found for buckets %0d and %0d", bucket0, bucket1));
     return id;
   endfunction
 
   function automatic void build_id_pools();
     int unsigned near_bucket;
-    build_hash_rows();
+    check_hash();
     for (int pair = 0; pair < HOT_PAIRS; pair++) begin
       int unsigned bucket0;
       int unsigned bucket1;
-      bit solved;
-
-      // At some sizes the bank 1 bucket follows from the bank 0 bucket
       bucket0 = urange(0, BUCKETS - 1);
       bucket1 = urange(0, BUCKETS - 1);
-      void'(solve_id(bucket0, bucket1, 1'b1, solved));
-      if (!solved) begin
-        bucket1 = bucket_of(1, solve_checked(bucket0, 0, 1'b0));
-      end
       for (int index = 0; index < HOT_IDS; index++) begin
-        hot_ids[pair][index] = solve_checked(bucket0, bucket1, 1'b1);
+        hot_ids[pair][index] = id_in_pair(bucket0, bucket1);
       end
     end
     near_bucket = urange(0, BUCKETS - 1);
     for (int index = 0; index < HOT_IDS; index++) begin
-      near_ids[index] = solve_checked(near_bucket, 0, 1'b0);
+      near_ids[index] = id_in_bucket(near_bucket);
     end
   endfunction
 
@@ -1026,7 +1009,7 @@ module tb_orders_core
     run_slots(PHASE_IDLE, 2 * BUCKETS + 64);
     fill_instr = instr_t'(urange(0, HOT_INSTRUMENTS - 1));
     for (int bucket = 0; bucket < BUCKETS; bucket++) begin
-      fill_ids.push_back(solve_checked(bucket, 0, 1'b0));
+      fill_ids.push_back(id_in_bucket(bucket));
       m.kind = SLOT_ADD;
       m.side = side_e'(urange(0, 1));
       m.instr = fill_instr;
