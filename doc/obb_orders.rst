@@ -287,9 +287,11 @@ as the ingress: CLEARs start only when ``o_clear_ok`` is high, MODIFY and
 PUBLISH take two slots, and maintenance slots go in when the sweep or a
 window asks. Its reference is a table of orders by id with the live count of
 every bucket, written from the message rules, so FULL and the bank of every
-order are predicted exactly. Ids that collide in one bucket pair are found by
-solving the hash as a linear map. Every operation, counter pulse and order
-window result is compared.
+order are predicted exactly. Its hash is checked against the examples of the
+specification. Ids in a chosen bank 0 bucket are made by undoing the mix of a
+chosen x, and ids of a chosen bucket pair by trying such ids until the bank 1
+bucket matches. Every operation, counter pulse and order window result is
+compared.
 
 Besides random traffic it runs CLEAR storms over 24 instruments, a phase with
 one CLEAR every 512 slots that must never wait, flush and reset in the middle
