@@ -10,6 +10,7 @@ package tio_obb_tb_pkg;
   // Sizes of the block under test
   localparam int unsigned TB_INSTRUMENTS = NUM_INSTR;
   localparam int unsigned TB_BUCKETS = NUM_BUCKETS;
+  localparam int unsigned TB_BUCKET_W = $clog2(TB_BUCKETS);
   localparam int unsigned SWEEP_CYCLES = TB_INSTRUMENTS > TB_BUCKETS ? TB_INSTRUMENTS : TB_BUCKETS;
   localparam int unsigned PUBLISH_EVENTS = 2 * NUM_EVENT_LEVELS;
   localparam int unsigned QTY_MAX = 32'hFFFF_FFFF;
@@ -173,29 +174,84 @@ package tio_obb_tb_pkg;
                      beat.last ? " last" : "");
   endfunction
 
-  // Bucket of an id in one bank, from the hash mix of the specification
+  // Hash mix of the specification: four Feistel rounds with the bank's
+  // keys, then the fold into W-bit pieces
+  function automatic logic [31:0] rotl32(
+    input logic [31:0] value,
+    input int unsigned count
+  );
+    return (value << count) | (value >> (32 - count));
+  endfunction
+
+  function automatic logic [31:0] mix_round(input logic [31:0] value);
+    return (rotl32(value, 1) & rotl32(value, 8)) ^ rotl32(value, 2);
+  endfunction
+
+  function automatic logic [31:0] mix_key(
+    input int unsigned bank,
+    input int unsigned round
+  );
+    return bank == 0 ? MIX_KEYS_BANK0[round] : MIX_KEYS_BANK1[round];
+  endfunction
+
+  function automatic logic [63:0] spec_mix(
+    input int unsigned     bank,
+    input longint unsigned order_id
+  );
+    logic [31:0] left;
+    logic [31:0] right;
+    logic [31:0] next;
+
+    left  = order_id[63:32];
+    right = order_id[31:0];
+    for (int unsigned round = 0; round < MIX_ROUNDS; round++) begin
+      next  = left ^ mix_round(right) ^ mix_key(bank, round);
+      left  = right;
+      right = next;
+    end
+    return {left, right};
+  endfunction
+
+  // The id whose mix in the bank is x
+  function automatic longint unsigned spec_unmix(
+    input int unsigned bank,
+    input logic [63:0] x
+  );
+    logic [31:0] left;
+    logic [31:0] right;
+    logic [31:0] previous;
+
+    left  = x[63:32];
+    right = x[31:0];
+    for (int round = MIX_ROUNDS - 1; round >= 0; round--) begin
+      previous = right ^ mix_round(left) ^ mix_key(bank, round);
+      right    = left;
+      left     = previous;
+    end
+    return {left, right};
+  endfunction
+
+  function automatic int unsigned fold(
+    input logic [63:0] x,
+    input int unsigned buckets
+  );
+    int unsigned width;
+    int unsigned bucket;
+
+    width  = $clog2(buckets);
+    bucket = 0;
+    for (int unsigned pos = 0; pos < 64; pos += width) begin
+      bucket = bucket ^ int'((x >> pos) & ((64'd1 << width) - 1));
+    end
+    return bucket;
+  endfunction
+
   function automatic int unsigned spec_bucket(
     input int unsigned     bank,
     input longint unsigned order_id,
     input int unsigned     buckets
   );
-    logic [63:0] x;
-    logic [63:0] piece;
-    int unsigned width;
-    int unsigned bucket;
-
-    width = $clog2(buckets);
-    x     = order_id;
-    if (bank != 0) begin
-      x = order_id ^ {order_id[63-MIX_ROT_A:0], order_id[63:64-MIX_ROT_A]} ^
-          {order_id[63-MIX_ROT_B:0], order_id[63:64-MIX_ROT_B]};
-    end
-    bucket = 0;
-    for (int unsigned pos = 0; pos < 64; pos += width) begin
-      piece  = (x >> pos) & ((64'd1 << width) - 1);
-      bucket = bucket ^ int'(piece);
-    end
-    return bucket;
+    return fold(spec_mix(bank, order_id), buckets);
   endfunction
 
   // Register addresses

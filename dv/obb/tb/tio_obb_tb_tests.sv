@@ -8,7 +8,7 @@ package tio_obb_tb_test_pkg;
 
   localparam int unsigned LATENCY_TARGET = 14;
   localparam int unsigned WINDOW_TARGET = 64;
-  localparam int unsigned CLEAR_HOLD_TARGET = 32 * TB_BUCKETS;
+  localparam int unsigned CLEAR_HOLD_TARGET = 2 * TB_BUCKETS + 64;
 
   class test_base;
     string           name;

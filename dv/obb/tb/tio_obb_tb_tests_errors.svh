@@ -21,39 +21,39 @@ task automatic expect_recovery(
   end
 endtask
 
-// Ids with the same bucket in both banks, found through the model's helper
+// Ids with the same bucket in both banks. The mix of bank 0 is inverted
+// from an x with the wanted fold, and the bank 1 bucket is searched. The
+// model's bucket helper must agree on every id.
 function automatic void colliding_ids(
   input  int unsigned     count,
   output longint unsigned ids[$]
 );
-  logic [63:0] candidate;
-  int unsigned target[2];
-  int unsigned fold;
+  logic [63:0]     x;
+  longint unsigned candidate;
+  int unsigned     target[2];
 
   ids.delete();
+  candidate = {$urandom, $urandom};
+  target[0] = spec_bucket(0, candidate, TB_BUCKETS);
+  target[1] = spec_bucket(1, candidate, TB_BUCKETS);
+  ids.push_back(candidate);
   while (ids.size() < count) begin
-    candidate = {$urandom, $urandom};
-    fold      = 0;
-    for (int unsigned pos = 12; pos < 64; pos += 12) begin
-      fold = fold ^ int'((candidate >> pos) & 64'hFFF);
-    end
-    if (ids.size() == 0) begin
-      target[0] = tio_obb_model_bucket(0, candidate);
-      target[1] = tio_obb_model_bucket(1, candidate);
-      ids.push_back(candidate);
-      continue;
-    end
-    // The low piece sets the bank 0 bucket, the bank 1 bucket is searched
-    candidate[11:0] = 12'(target[0] ^ fold);
-    if (tio_obb_model_bucket(0, candidate) == target[0] &&
-        tio_obb_model_bucket(1, candidate) == target[1]) begin
+    x         = {$urandom, $urandom};
+    x[TB_BUCKET_W-1:0] = '0;
+    x[TB_BUCKET_W-1:0] = TB_BUCKET_W'(target[0] ^ fold(x, TB_BUCKETS));
+    candidate = spec_unmix(0, x);
+    if (spec_bucket(1, candidate, TB_BUCKETS) == target[1]) begin
       ids.push_back(candidate);
     end
   end
   foreach (ids[index]) begin
-    if (spec_bucket(0, ids[index], TB_BUCKETS) != target[0] ||
-        spec_bucket(1, ids[index], TB_BUCKETS) != target[1]) begin
-      fail($sformatf("bucket helper and hash mix disagree on id 0x%016h", ids[index]));
+    for (int unsigned bank = 0; bank < NUM_BANKS; bank++) begin
+      if (spec_bucket(bank, ids[index], TB_BUCKETS) != target[bank] ||
+          tio_obb_model_bucket(bank, ids[index]) != target[bank]) begin
+        fail($sformatf("id 0x%016h: bank %0d bucket 0x%03h by the mix, 0x%03h by the model's helper, 0x%03h wanted",
+                       ids[index], bank, spec_bucket(bank, ids[index], TB_BUCKETS),
+                       tio_obb_model_bucket(bank, ids[index]), target[bank]));
+      end
     end
   end
 endfunction
@@ -81,8 +81,15 @@ class test_errors_order extends test_base;
     int unsigned     bucket1;
 
     // The example of the hash mix
-    if (spec_bucket(0, 64'h0012_3456, 4096) != 32'h575 || tio_obb_model_bucket(0, 64'h0012_3456) != 32'h575) begin
-      fail("bank 0 bucket of 0x123456 is not 0x575");
+    if (spec_mix(0, 64'h0012_3456) != 64'h6E3C_7B2B_F3A4_BE4A ||
+        spec_mix(1, 64'h0012_3456) != 64'hDE20_5851_4C1D_EF84 ||
+        spec_unmix(1, 64'hDE20_5851_4C1D_EF84) != 64'h0012_3456) begin
+      fail("the testbench's hash mix misses the example of the specification");
+    end
+    if (tio_obb_model_bucket(0, 64'h0012_3456) != 32'h67A ||
+        tio_obb_model_bucket(1, 64'h0012_3456) != 32'h4BE) begin
+      fail($sformatf("the model's buckets of id 0x123456 are 0x%03h and 0x%03h, not 0x67A and 0x4BE",
+                     tio_obb_model_bucket(0, 64'h0012_3456), tio_obb_model_bucket(1, 64'h0012_3456)));
     end
 
     snapshot();
