@@ -97,10 +97,12 @@ Model hookup
 The model is linked into both simulators through DPI-C, with the imports of
 ``dv/obb/tb/tio_obb_model_dpi.svh``. Its helpers (live orders, the bucket of
 an id, the count of a bucket, the recovery level) only build stimulus and
-are never an expected value. The FULL case crafts ids whose buckets match in
-both banks with the bucket helper, and the testbench's own copy of the hash
-mix (including the example of the specification, 0x123456 to 0x575) must
-agree with it.
+are never an expected value. The FULL case needs ids whose buckets match in
+both banks. The testbench keeps its own copy of the hash mix, checked
+against the example of the specification, builds an x with the wanted bank
+0 fold, undoes the four Feistel rounds of bank 0 to get the id, and keeps
+the id when its bank 1 bucket matches as well (one try in 4,096). The
+model's bucket helper must give the same buckets for every id.
 
 The chained testbench ``tb_obb_chain`` feeds the builder's event stream straight
 into the trigger ``tio_obt``. Each block has its own model, the builder's
@@ -168,7 +170,7 @@ finding of the design review, named in the last column.
      - B2
    * - ``clear_list``
      - Four CLEARs of one instrument with its ids added back in between,
-       17 CLEARs at once. Input hold against 32 x ``BUCKETS`` cycles.
+       17 CLEARs at once. Input hold against 2 x ``BUCKETS`` + 64 cycles.
      - B4
    * - ``back_to_back``
      - One order, one bucket pair, one row and one instrument in
@@ -252,10 +254,14 @@ obb_capacity_sequential obb_recovery_burst"``.
      - 0 FULL, 32,768 live orders
    * - ``capacity_sequential``
      - As above with sequential ids
-     - 22 FULL during the churn, none in the fill (known failure)
+     - 0 FULL, 32,767 to 32,768 live orders
    * - ``recovery_burst``
-     - Input hold at most 32 x ``BUCKETS`` = 131,072 cycles
-     - 7,000 cycles, 48 instruments recovered in 18,734 cycles
+     - Input hold at most 2 x ``BUCKETS`` + 64 = 8,256 cycles
+     - 7,026 cycles, 48 instruments recovered in 18,608 cycles
+   * - ``clear_list``
+     - As above
+     - 8,193 cycles for a fourth CLEAR of one instrument, 7,203 for the
+       seventeenth of a full list
 
 The long tests take about a minute each in the simulator.
 
@@ -263,13 +269,8 @@ Known failures
 --------------
 
 Failing tests stay in the list and are named with their reason in
-``dv/tests/known_failures.txt`` until the RTL or the specification is fixed.
+``dv/tests/known_failures.txt`` until the RTL is fixed.
 
-``registers`` fails because reads of the unlisted addresses 0x214, 0x218 and
-0x220, next to the order window, complete without ``PSLVERR`` (writes to
-them are refused as they should be). The model accepts these reads too.
-
-``capacity_sequential`` fails with ``FULL``, and the model agrees, so the
-block follows the specified hash mix. Both bucket functions are linear in
-the id bits over GF(2), so dense runs of ids fill bucket pairs together far
-more often than random ids do.
+``registers`` fails because reads of the unlisted addresses 0x200 and 0x210
+complete without ``PSLVERR``, while writes to them are refused as they
+should be.
