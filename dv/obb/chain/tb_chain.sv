@@ -12,8 +12,8 @@ module tb_chain;
   localparam longint unsigned CYCLE_LIMIT = 3_000_000;
   localparam int unsigned DRAIN_CREDITS = 2048;
   localparam int unsigned PARTIAL_STROBE = 32'h10;
-  localparam int unsigned MIN_LINK_EVENTS = 2000;
-  localparam int unsigned MIN_TRIGGER_BEATS = 100;
+  localparam longint unsigned MIN_LINK_EVENTS = 2000;
+  localparam longint unsigned MIN_TRIGGER_BEATS = 100;
   localparam int unsigned MIN_BUILDER_CHECKS = 2000;
   localparam int unsigned MIN_TRIGGER_CHECKS = 100;
 
@@ -242,12 +242,17 @@ module tb_chain;
     testbench_errors = sv_errors + tio_tb_pkg::sv_errors;
     $display("chain: %0d messages, %0d level events in %0d packets, %0d trigger beats, %0d cycles",
              accept_count, link_events, link_packets, trigger_beats, cycle_count);
-    $display("chain: feed of %0d adds, %0d modifies, %0d reduces (%0d over), %0d deletes, %0d lost deletes, %0d snapshots, %0d malformed packet ends",
+    $display("chain: feed of %0d adds, %0d modifies, %0d reduces (%0d over), %0d deletes, %0d lost deletes, %0d sweeps, %0d snapshots, %0d malformed packet ends",
              test.feed.adds, test.feed.modifies, test.feed.reduces, test.feed.reduces_over,
-             test.feed.deletes, test.feed.lost, test.feed.snapshots, test.feed.malformed_closes);
+             test.feed.deletes, test.feed.lost, test.feed.sweeps, test.feed.snapshots,
+             test.feed.malformed_closes);
     $display("chain: %0d quiet points, %0d sides compared (%0d levels, %0d filled, %0d sides with 32 levels, %0d with deep orders), %0d skipped as unbuilt or marked, %0d recoveries, %0d recovery entries popped",
              test.quiet_points, test.sides_compared, test.levels_compared, test.levels_filled,
              test.sides_full, test.sides_deep, test.sides_skipped, test.recoveries, test.popped);
+    $display("chain: builder counters MALFORMED %0d, NOT_FOUND %0d, REDUCE_OVER %0d, NO_LEVEL %0d, OVERFLOW %0d, EXHAUSTED %0d, RECOVERY_OVERFLOW %0d",
+             test.counts[CNT_MALFORMED], test.counts[CNT_NOT_FOUND], test.counts[CNT_REDUCE_OVER],
+             test.counts[CNT_NO_LEVEL], test.counts[CNT_OVERFLOW], test.counts[CNT_EXHAUSTED],
+             test.counts[CNT_RECOVERY_OVERFLOW]);
     $display("chain: builder model %0d checks %0d errors, trigger model %0d checks %0d errors, %0d testbench errors",
              builder_checks, builder_errors, trigger_checks, trigger_errors, testbench_errors);
     if (builder_errors == 0 && trigger_errors == 0 && testbench_errors == 0 &&

@@ -48,7 +48,7 @@ package tio_chain_pkg;
     if (last) begin
       link_packets++;
     end
-    if (ev_opcode(beat) == EV_RESYNC) begin
+    if (ev_opcode(beat) == int'(EV_RESYNC)) begin
       resyncs[instr] = resyncs.exists(instr) ? resyncs[instr] + 1 : 1;
     end
     if (watch_on && instr == watch_instr) begin
@@ -85,11 +85,12 @@ package tio_chain_pkg;
     int unsigned     deletes;
     int unsigned     lost;
     int unsigned     snapshots;
+    int unsigned     sweeps;
     int unsigned     malformed_closes;
 
     function new(input env e);
       this.e      = e;
-      cap         = 200;
+      cap         = 260;
       packet_mean = 4;
     endfunction
 
@@ -149,7 +150,7 @@ package tio_chain_pkg;
       if (draw < 85) begin
         return $urandom_range(25, 6);
       end
-      return $urandom_range(90, 26);
+      return $urandom_range(120, 26);
     endfunction
 
     function automatic int unsigned price_for(
@@ -160,7 +161,7 @@ package tio_chain_pkg;
         mid[instr] = 50_000 + 100 * instr;
       end
       if ($urandom_range(11, 0) == 0) begin
-        mid[instr] = $urandom_range(1, 0) ? mid[instr] + 1 : mid[instr] - 1;
+        mid[instr] = $urandom_range(1, 0) != 0 ? mid[instr] + 1 : mid[instr] - 1;
       end
       return side == SIDE_BID ? mid[instr] - 1 - offset() : mid[instr] + 1 + offset();
     endfunction
@@ -296,6 +297,67 @@ package tio_chain_pkg;
       lost++;
     endfunction
 
+    // An aggressive order that trades through the best levels of one side,
+    // as executions that remove every order there. One in five goes deep
+    // enough to leave fewer than 16 stored levels over deep orders. The best
+    // moves to the level behind them.
+    function automatic void sweep(input int unsigned instr);
+      side_e           side;
+      bit              seen[int unsigned];
+      int unsigned     prices[$];
+      int unsigned     depth;
+      int unsigned     limit;
+      longint unsigned book[$];
+      longint unsigned victims[$];
+      longint unsigned order_id;
+
+      if (live(instr) == 0) begin
+        return;
+      end
+      side = side_e'($urandom_range(1, 0));
+      book = ids[instr];
+      foreach (book[index]) begin
+        order_id = book[index];
+        if (orders[order_id].side == side) begin
+          seen[orders[order_id].price] = 1'b1;
+        end
+      end
+      foreach (seen[price]) begin
+        prices.push_back(price);
+      end
+      if (prices.size() == 0) begin
+        return;
+      end
+      if (side == SIDE_BID) begin
+        prices.reverse();
+      end
+      depth = $urandom_range(4, 0) == 0 ? $urandom_range(24, 10) : $urandom_range(6, 1);
+      depth = depth > prices.size() ? prices.size() : depth;
+      limit = prices[depth-1];
+
+      foreach (book[index]) begin
+        order_id = book[index];
+        if (orders[order_id].side == side &&
+            (side == SIDE_BID ? orders[order_id].price >= limit : orders[order_id].price <= limit)) begin
+          victims.push_back(order_id);
+        end
+      end
+      victims.shuffle();
+      foreach (victims[index]) begin
+        order_id = victims[index];
+        if ($urandom_range(3, 0) == 0) begin
+          delete_order(order_id);
+        end else begin
+          emit(e.make(MSG_REDUCE, instr, side_e'($urandom_range(1, 0)), order_id, $urandom,
+                      orders[order_id].qty));
+          forget(order_id);
+          reduces++;
+        end
+      end
+      mid[instr] = limit;
+      sweeps++;
+    endfunction
+
     function automatic void publish(input int unsigned instr);
       emit(e.make(MSG_PUBLISH, instr, side_e'($urandom_range(1, 0)), {$urandom, $urandom}, $urandom,
                   $urandom));
@@ -364,6 +426,10 @@ package tio_chain_pkg;
         lost_delete(instr);
         return;
       end
+      if (draw < 10) begin
+        sweep(instr);
+        return;
+      end
 
       draw = $urandom_range(99, 0);
       if (live(instr) < 12 || (draw < 40 && live(instr) < cap)) begin
@@ -409,6 +475,7 @@ package tio_chain_pkg;
     int unsigned           recoveries;
     int unsigned           popped;
     bit                    edge_done;
+    int unsigned           counts[NUM_COUNTERS];
 
     function new(
       input env                    e,
@@ -470,7 +537,7 @@ package tio_chain_pkg;
     task automatic build_books();
       foreach (feed.pool[index]) begin
         if (index % 2 == 0) begin
-          feed.seed_book(feed.pool[index], $urandom_range(140, 40));
+          feed.seed_book(feed.pool[index], $urandom_range(200, 80));
         end else begin
           feed.publish(feed.pool[index]);
           feed.close();
@@ -503,7 +570,7 @@ package tio_chain_pkg;
         sides_skipped++;
         return;
       end
-      if (info[5:0] == NUM_ROW_LEVELS) begin
+      if (int'(info[5:0]) == NUM_ROW_LEVELS) begin
         sides_full++;
       end
       if (info[24:8] != 0) begin
@@ -514,7 +581,7 @@ package tio_chain_pkg;
       for (int unsigned level = 0; level < NUM_EVENT_LEVELS; level++) begin
         e.apb.read_ok(book_level_reg(level, 1), value);
         shown[level] = value > EVENT_QTY_MAX ? EVENT_QTY_MAX : value;
-        row[level]   = tio_chain_trigger_level(instr, side, level);
+        row[level]   = tio_chain_trigger_level(instr, 32'(side), level);
         if (row[level] == NO_SLOT) begin
           fail($sformatf("%s: instrument %0d has no slot in the trigger model", where, instr));
           return;
@@ -623,9 +690,9 @@ package tio_chain_pkg;
         fail($sformatf("MODIFY across a level: event %0d missing, expected %s", index, expected));
         return;
       end
-      if (ev_opcode(watched[index]) != opcode || ev_side(watched[index]) != side ||
+      if (ev_opcode(watched[index]) != int'(opcode) || ev_side(watched[index]) != int'(side) ||
           ev_level(watched[index]) != 3 || ev_qty(watched[index]) != qty ||
-          ev_seq(watched[index]) != seq[SEQ_W-1:0] || watched[index].last != last) begin
+          ev_seq(watched[index]) != 64'(seq[SEQ_W-1:0]) || watched[index].last != last) begin
         fail($sformatf("MODIFY across a level: event %0d is %s, expected %s", index,
                        beat_text(watched[index]), expected));
       end
@@ -754,6 +821,8 @@ package tio_chain_pkg;
         end
       end
       quiet_point("at the end");
+      quiet();
+      e.read_counters(counts);
       traffic_done = 1'b1;
     endtask
   endclass
