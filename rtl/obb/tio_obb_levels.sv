@@ -1,9 +1,9 @@
 // Level book. Each operation reads its side row and its instrument's header
 // at L, takes the words that the operation before writes at L+1 where it
 // addresses the same row or header, and ranks its price there by 32 parallel
-// compares. The row update applies it at L+2, and at L+3 the row and header
-// are written back and the result goes to the egress. Instrument state,
-// exhaustion, recovery posts and the book window copy are kept here.
+// compares. One row register and one header register carry the operation
+// from there: the row update rewrites the row in place at L+2, and at L+3 the
+// registers are written back and the result goes to the egress.
 module tio_obb_levels
   import tio_obb_pkg::*;
   import tio_obb_levels_pkg::*;
@@ -63,7 +63,6 @@ module tio_obb_levels
 
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [INSTR_ADDR_W-1:0] header_addr_t;
-  typedef logic [NUM_ROW_LEVELS-1:0] level_mask_t;
   typedef book_level_t [NUM_EVENT_LEVELS-1:0] copy_levels_t;
 
   // Row memory
@@ -93,24 +92,27 @@ module tio_obb_levels
   logic [HEADER_TILES-1:0][HEADER_W-1:0] header_rdata;
   book_header_t header_read_data;
 
+  // Operation, held from L+1 to L+2
+  op_t op_r;
+
+  // Row and header registers, loaded at L+1, rewritten at L+2, written at L+3
+  side_row_t row;
+  book_header_t header_r;
+
   // Forward and rank, L+1
   logic fw_valid_r;
-  op_t fw_op_r;
   logic fw_row_hit_r;
   logic fw_header_hit_r;
   side_row_t fw_row;
   book_header_t fw_header;
   nlevels_t fw_levels;
+  price_t fw_threshold;
+  logic fw_ask_any;
   level_mask_t fw_better;
-  level_mask_t fw_equal;
 
   // Apply, L+2
   logic ap_valid_r;
-  op_t ap_op_r;
-  side_row_t ap_row_r;
-  book_header_t ap_header_r;
   level_mask_t ap_better_r;
-  level_mask_t ap_equal_r;
   logic ap_level;
   logic ap_header_write;
   logic ap_post_kind;
@@ -133,7 +135,6 @@ module tio_obb_levels
   logic ap_book_copy;
   book_header_t ap_header_nxt;
   result_t ap_res_nxt;
-  copy_levels_t ap_copy_nxt;
   logic seen_level_r;
   logic seen_event_r;
 
@@ -141,12 +142,11 @@ module tio_obb_levels
   logic wr_res_valid_r;
   result_t wr_res_r;
   logic wr_row_write_r;
-  row_addr_t wr_row_addr_r;
-  side_row_t wr_row;
   logic wr_header_write_r;
   instr_t wr_instr_r;
-  book_header_t wr_header_r;
+  side_e wr_side_r;
   book_header_t wr_header;
+  nlevels_t wr_levels;
   logic wr_post_try_r;
   logic wr_post;
   logic wr_no_level_r;
@@ -160,19 +160,24 @@ module tio_obb_levels
   logic copy_unbuilt_r;
   logic copy_marked_r;
   logic copy_posted_r;
+  level_t book_word_level;
+  logic [1:0] book_word_field;
+  logic book_word_copied;
+  book_level_t book_level;
 
   // Row memory port. Reads come at even offsets and writes at odd ones, so
   // the two never meet.
   assign row_read = i_op_valid && (i_op.kind == OP_LEVEL || i_op.kind == OP_PUBLISH
       || (i_op.kind == OP_MAINT && i_op.book));
-  assign row_addr = row_read ? {i_op.instr[INSTR_ADDR_W-1:0], i_op.side} : wr_row_addr_r;
+  assign row_addr = row_read ? {i_op.instr[INSTR_ADDR_W-1:0], i_op.side}
+      : {wr_instr_r[INSTR_ADDR_W-1:0], wr_side_r};
 
   for (genvar tile = 0; tile < ROW_TILES; tile++) begin : g_row_tile
     assign row_hit[tile] = (row_addr >> ROW_TILE_ADDR_W) == row_addr_t'(tile);
     assign row_en[tile] = (row_read || wr_row_write_r) && row_hit[tile];
     assign row_we[tile] = !row_read;
     assign row_tile_addr[tile] = row_addr[ROW_TILE_ADDR_W-1:0];
-    assign row_wdata[tile] = wr_row;
+    assign row_wdata[tile] = row;
   end
 
   tio_ram_1rw_tiles #(
@@ -259,74 +264,72 @@ module tio_obb_levels
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       fw_valid_r <= 1'b0;
-    end else begin
-      fw_valid_r <= i_op_valid;
-    end
-  end
-
-  // The operation in the apply stage writes back in this operation's next
-  // cycle, which the memory read misses.
-  always_ff @(posedge i_clk) begin
-    if (i_op_valid) begin
-      fw_op_r <= i_op;
-      fw_row_hit_r <= ap_valid_r && ap_level && ap_op_r.instr == i_op.instr
-          && ap_op_r.side == i_op.side;
-      fw_header_hit_r <= ap_valid_r && ap_header_write && ap_op_r.instr == i_op.instr;
-    end
-  end
-
-  // Forward and rank, L+1
-  assign fw_row = fw_row_hit_r ? wr_row : row_read_data;
-  assign fw_header = fw_header_hit_r ? wr_header : header_read_data;
-  assign fw_levels = fw_header.sides[fw_op_r.side].levels;
-
-  always_comb begin
-    for (int unsigned i = 0; i < NUM_ROW_LEVELS; i++) begin
-      if (fw_op_r.side == SIDE_BID) begin
-        fw_better[i] = nlevels_t'(i) < fw_levels && fw_row[i].price > fw_op_r.price;
-      end else begin
-        fw_better[i] = nlevels_t'(i) < fw_levels && fw_row[i].price < fw_op_r.price;
-      end
-      fw_equal[i] = nlevels_t'(i) < fw_levels && fw_row[i].price == fw_op_r.price;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
       ap_valid_r <= 1'b0;
     end else begin
+      fw_valid_r <= i_op_valid;
       ap_valid_r <= fw_valid_r;
     end
   end
 
+  // The operation in the apply stage writes back in this operation's next
+  // cycle, which the memory read misses. Operations come at most every second
+  // cycle, so op_r still holds that operation here and holds this one until
+  // its apply stage ends.
   always_ff @(posedge i_clk) begin
-    if (fw_valid_r) begin
-      ap_op_r     <= fw_op_r;
-      ap_row_r    <= fw_row;
-      ap_header_r <= fw_header;
-      ap_better_r <= fw_better;
-      ap_equal_r  <= fw_equal;
+    if (i_op_valid) begin
+      op_r <= i_op;
+      fw_row_hit_r <= ap_valid_r && ap_level && op_r.instr == i_op.instr && op_r.side == i_op.side;
+      fw_header_hit_r <= ap_valid_r && ap_header_write && op_r.instr == i_op.instr;
     end
   end
 
+  // Forward and rank, L+1
+  assign fw_row = fw_row_hit_r ? row : row_read_data;
+  assign fw_header = fw_header_hit_r ? wr_header : header_read_data;
+  assign fw_levels = fw_header.sides[op_r.side].levels;
+
+  // One compare per level serves both sides. A bid level is better when it
+  // is above the price, an ask level when it is not above the price less one,
+  // and no ask level is better than price 0. Whether the level at the rank
+  // has the price is found in the apply stage.
+  assign fw_threshold = (op_r.side == SIDE_BID) ? op_r.price : op_r.price - 1'b1;
+  assign fw_ask_any = op_r.price != '0;
+
+  always_comb begin
+    for (int unsigned i = 0; i < NUM_ROW_LEVELS; i++) begin
+      if (op_r.side == SIDE_BID) begin
+        fw_better[i] = nlevels_t'(i) < fw_levels && fw_row[i].price > fw_threshold;
+      end else begin
+        fw_better[i] = nlevels_t'(i) < fw_levels && !(fw_row[i].price > fw_threshold) && fw_ask_any;
+      end
+    end
+  end
+
+  // The mask and the header register are loaded in every cycle and only
+  // read in the cycles that follow a load at L+1 or L+2.
+  always_ff @(posedge i_clk) begin
+    ap_better_r <= fw_better;
+    header_r    <= fw_valid_r ? fw_header : ap_header_nxt;
+  end
+
   // Apply, L+2
-  assign ap_level = ap_op_r.kind == OP_LEVEL;
-  assign ap_header_write = ap_op_r.kind inside {OP_NONE, OP_LEVEL, OP_MARK, OP_CLEAR, OP_PUBLISH};
-  assign ap_post_kind = ap_op_r.kind inside {OP_NONE, OP_LEVEL, OP_MARK, OP_PUBLISH};
-  assign ap_side = ap_header_r.sides[ap_op_r.side];
+  assign ap_level = op_r.kind == OP_LEVEL;
+  assign ap_header_write = op_r.kind inside {OP_NONE, OP_LEVEL, OP_MARK, OP_CLEAR, OP_PUBLISH};
+  assign ap_post_kind = op_r.kind inside {OP_NONE, OP_LEVEL, OP_MARK, OP_PUBLISH};
+  assign ap_side = header_r.sides[op_r.side];
 
   tio_obb_row_update u_row_update (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
+      .i_load        (fw_valid_r),
+      .i_load_row    (fw_row),
       .i_apply       (ap_valid_r && ap_level),
-      .i_side        (ap_op_r.side),
-      .i_price       (ap_op_r.price),
-      .i_qty_delta   (ap_op_r.qty_delta),
-      .i_count_delta (ap_op_r.count_delta),
-      .i_row         (ap_row_r),
+      .i_side        (op_r.side),
+      .i_price       (op_r.price),
+      .i_qty_delta   (op_r.qty_delta),
+      .i_count_delta (op_r.count_delta),
       .i_header      (ap_side),
       .i_better      (ap_better_r),
-      .i_equal       (ap_equal_r),
       .o_header      (ap_side_level),
       .o_event_valid (ap_event_valid),
       .o_event_opcode(ap_event_opcode),
@@ -334,7 +337,7 @@ module tio_obb_levels
       .o_event_qty   (ap_event_qty),
       .o_no_level    (ap_no_level),
       .o_overflow    (ap_overflow),
-      .o_row         (wr_row)
+      .o_row         (row)
   );
 
   // Exhaustion is judged at the message's last slot. A MODIFY that keeps its
@@ -342,8 +345,8 @@ module tio_obb_levels
   // operation, so the level operation of the slot before is remembered. Each
   // PUBLISH slot judges its own side.
   assign ap_side_after = ap_level ? ap_side_level : ap_side;
-  assign ap_publish = ap_op_r.kind == OP_PUBLISH;
-  assign ap_judged = (ap_op_r.op_last && (ap_level || (ap_op_r.kind == OP_NONE && seen_level_r)))
+  assign ap_publish = op_r.kind == OP_PUBLISH;
+  assign ap_judged = (op_r.op_last && (ap_level || (op_r.kind == OP_NONE && seen_level_r)))
       || ap_publish;
   assign ap_exhausted = ap_judged && ap_side_after.deep != '0
       && ap_side_after.levels < nlevels_t'(EXHAUSTED_BELOW);
@@ -353,39 +356,39 @@ module tio_obb_levels
     if (!i_rst_n) begin
       seen_level_r <= 1'b0;
       seen_event_r <= 1'b0;
-    end else if (ap_valid_r && ap_op_r.kind != OP_MAINT) begin
-      seen_level_r <= ap_level && !ap_op_r.op_last;
-      seen_event_r <= ap_level && !ap_op_r.op_last && ap_res_nxt.event_valid;
+    end else if (ap_valid_r && op_r.kind != OP_MAINT) begin
+      seen_level_r <= ap_level && !op_r.op_last;
+      seen_event_r <= ap_level && !op_r.op_last && ap_res_nxt.event_valid;
     end
   end
 
   // Instrument state. PUBLISH clears unbuilt before it judges its side.
-  assign ap_unbuilt = ap_header_r.unbuilt && !ap_publish;
+  assign ap_unbuilt = header_r.unbuilt && !ap_publish;
   assign ap_mark = (ap_level && (ap_no_level || ap_overflow)) || ap_exhausted
-      || ap_op_r.kind == OP_MARK;
-  assign ap_marked = !ap_unbuilt && (ap_header_r.marked || ap_mark);
-  assign ap_post_try = ap_post_kind && ap_marked && !ap_header_r.posted;
+      || op_r.kind == OP_MARK;
+  assign ap_marked = !ap_unbuilt && (header_r.marked || ap_mark);
+  assign ap_post_try = ap_post_kind && ap_marked && !header_r.posted;
 
   always_comb begin
-    ap_header_nxt = ap_header_r;
-    ap_header_nxt.sides[ap_op_r.side] = ap_side_after;
+    ap_header_nxt = header_r;
+    ap_header_nxt.sides[op_r.side] = ap_side_after;
     ap_header_nxt.marked = ap_marked;
     ap_header_nxt.unbuilt = ap_unbuilt;
-    if (ap_op_r.kind == OP_CLEAR) begin
+    if (op_r.kind == OP_CLEAR) begin
       ap_header_nxt = HEADER_UNBUILT;
     end
   end
 
-  // Result
+  // Result. The publish quantities are added at L+3.
   always_comb begin
     ap_res_nxt = '0;
-    ap_res_nxt.last = ap_op_r.last;
-    ap_res_nxt.op_last = ap_op_r.op_last;
-    ap_res_nxt.seq = ap_op_r.seq;
-    ap_res_nxt.event_data.side = ap_op_r.side;
-    ap_res_nxt.event_data.instr = ap_op_r.instr;
+    ap_res_nxt.last = op_r.last;
+    ap_res_nxt.op_last = op_r.op_last;
+    ap_res_nxt.seq = op_r.seq;
+    ap_res_nxt.event_data.side = op_r.side;
+    ap_res_nxt.event_data.instr = op_r.instr;
     ap_res_nxt.event_data.opcode = EV_RESYNC;
-    if (ap_level && ap_event_valid && !ap_header_r.unbuilt) begin
+    if (ap_level && ap_event_valid && !ap_unbuilt) begin
       ap_res_nxt.event_valid = 1'b1;
       ap_res_nxt.event_data.level = ap_event_level;
       ap_res_nxt.event_data.qty = ap_event_qty;
@@ -394,24 +397,12 @@ module tio_obb_levels
       end
     end
     ap_res_nxt.turn = ap_exhausted && seen_event_r;
-    if (ap_publish) begin
-      ap_res_nxt.publish = 1'b1;
-      for (int unsigned k = 0; k < NUM_EVENT_LEVELS; k++) begin
-        if (nlevels_t'(k) < ap_side.levels) begin
-          ap_res_nxt.publish_qty[k] = event_qty(ap_row_r[k].qty);
-        end
-      end
-    end
+    ap_res_nxt.publish = ap_publish;
   end
 
-  // Book window copy
-  assign ap_book_copy = ap_valid_r && ap_op_r.kind == OP_MAINT && ap_op_r.book;
-
-  always_comb begin
-    for (int unsigned k = 0; k < NUM_EVENT_LEVELS; k++) begin
-      ap_copy_nxt[k] = (nlevels_t'(k) < ap_side.levels) ? ap_row_r[k] : '0;
-    end
-  end
+  // Book window copy. The levels at N and above are cleared when the copy is
+  // read.
+  assign ap_book_copy = ap_valid_r && op_r.kind == OP_MAINT && op_r.book;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -421,11 +412,11 @@ module tio_obb_levels
       copy_marked_r  <= 1'b0;
       copy_posted_r  <= 1'b0;
     end else if (ap_book_copy) begin
-      copy_levels_r  <= ap_copy_nxt;
+      copy_levels_r  <= row[NUM_EVENT_LEVELS-1:0];
       copy_side_r    <= ap_side;
-      copy_unbuilt_r <= ap_header_r.unbuilt;
-      copy_marked_r  <= ap_header_r.marked;
-      copy_posted_r  <= ap_header_r.posted;
+      copy_unbuilt_r <= header_r.unbuilt;
+      copy_marked_r  <= header_r.marked;
+      copy_posted_r  <= header_r.posted;
     end
   end
 
@@ -441,7 +432,7 @@ module tio_obb_levels
       wr_exhausted_r    <= 1'b0;
       book_done_r       <= 1'b0;
     end else begin
-      wr_res_valid_r    <= ap_valid_r && ap_op_r.kind != OP_MAINT;
+      wr_res_valid_r    <= ap_valid_r && op_r.kind != OP_MAINT;
       wr_row_write_r    <= ap_valid_r && ap_level;
       wr_header_write_r <= ap_valid_r && ap_header_write;
       wr_post_try_r     <= ap_valid_r && ap_post_try;
@@ -452,13 +443,11 @@ module tio_obb_levels
     end
   end
 
+  // Only read in the cycle after the apply stage
   always_ff @(posedge i_clk) begin
-    if (ap_valid_r) begin
-      wr_res_r      <= ap_res_nxt;
-      wr_row_addr_r <= {ap_op_r.instr[INSTR_ADDR_W-1:0], ap_op_r.side};
-      wr_instr_r    <= ap_op_r.instr;
-      wr_header_r   <= ap_header_nxt;
-    end
+    wr_res_r   <= ap_res_nxt;
+    wr_instr_r <= op_r.instr;
+    wr_side_r  <= op_r.side;
   end
 
   // A post is pushed in the cycle that finds room, and the header written in
@@ -466,15 +455,25 @@ module tio_obb_levels
   assign wr_post = wr_post_try_r && i_post_room;
 
   always_comb begin
-    wr_header = wr_header_r;
-    wr_header.posted = wr_header_r.posted || wr_post;
+    wr_header = header_r;
+    wr_header.posted = header_r.posted || wr_post;
   end
 
-  assign o_res_valid = wr_res_valid_r;
-  assign o_res = wr_res_r;
+  // A PUBLISH leaves the row register as it was read, so its quantities are
+  // taken from it here.
+  assign wr_levels = header_r.sides[wr_side_r].levels;
+
+  always_comb begin
+    o_res = wr_res_r;
+    for (int unsigned k = 0; k < NUM_EVENT_LEVELS; k++) begin
+      o_res.publish_qty[k] = (nlevels_t'(k) < wr_levels) ? event_qty(row[k].qty) : '0;
+    end
+  end
+
+  assign o_res_valid  = wr_res_valid_r;
   assign o_post_valid = wr_post;
   assign o_post_instr = wr_instr_r;
-  assign o_book_done = book_done_r;
+  assign o_book_done  = book_done_r;
 
   always_comb begin
     o_count = '0;
@@ -484,7 +483,25 @@ module tio_obb_levels
     o_count[COUNT_RECOVERY_OVERFLOW] = wr_post_try_r && !i_post_room;
   end
 
-  // Book window words
+  // Book window words. Word 1 + 3k + f is field f of level k, so the word
+  // picks a level first and a field of it second.
+  always_comb begin
+    book_word_level  = '0;
+    book_word_field  = '0;
+    book_word_copied = 1'b0;
+    for (int unsigned k = 0; k < NUM_EVENT_LEVELS; k++) begin
+      for (int unsigned f = 0; f < BOOK_FIELDS; f++) begin
+        if (i_book_word == BOOK_WORD_W'(1 + BOOK_FIELDS * k + f)) begin
+          book_word_level  = level_t'(k);
+          book_word_field  = 2'(f);
+          book_word_copied = nlevels_t'(k) < copy_side_r.levels;
+        end
+      end
+    end
+  end
+
+  assign book_level = copy_levels_r[book_word_level];
+
   always_comb begin
     o_book_rdata = '0;
     if (i_book_word == '0) begin
@@ -494,16 +511,12 @@ module tio_obb_levels
       o_book_rdata[INFO_MARKED_BIT] = copy_marked_r;
       o_book_rdata[INFO_POSTED_BIT] = copy_posted_r;
     end
-    for (int unsigned k = 0; k < NUM_EVENT_LEVELS; k++) begin
-      if (i_book_word == BOOK_WORD_W'(1 + BOOK_FIELDS * k)) begin
-        o_book_rdata = APB_DATA_W'(copy_levels_r[k].price);
-      end
-      if (i_book_word == BOOK_WORD_W'(2 + BOOK_FIELDS * k)) begin
-        o_book_rdata = APB_DATA_W'(copy_levels_r[k].qty);
-      end
-      if (i_book_word == BOOK_WORD_W'(3 + BOOK_FIELDS * k)) begin
-        o_book_rdata = APB_DATA_W'(copy_levels_r[k].count);
-      end
+    if (book_word_copied) begin
+      case (book_word_field)
+        2'd0: o_book_rdata = APB_DATA_W'(book_level.price);
+        2'd1: o_book_rdata = APB_DATA_W'(book_level.qty);
+        default: o_book_rdata = APB_DATA_W'(book_level.count);
+      endcase
     end
   end
 

@@ -16,6 +16,9 @@ package tio_obb_levels_pkg;
 
   typedef book_level_t [NUM_ROW_LEVELS-1:0] side_row_t;
 
+  // One bit per level of a row, level 0 at bit 0
+  typedef logic [NUM_ROW_LEVELS-1:0] level_mask_t;
+
   typedef struct packed {
     nlevels_t levels;
     deep_t    deep;

@@ -1,32 +1,32 @@
-// Apply stage of the level book. It takes one level operation with the side
-// row, its N and D, and the rank compares of the stage before, works out which
-// case of the level table applies, and shifts, inserts or updates the row in
-// one cycle. The new N and D, the event and the error flags leave in the same
-// cycle, and the new row leaves from a register, so that it is written in the
-// next cycle and forwarded to the operation after.
+// Side row register and apply stage of the level book. The register takes
+// the row once, from memory or from the row just written, and the level
+// operation then rewrites it in place: every level keeps its value, takes the
+// new level, or takes its neighbour above or below. The case of the level
+// table, the new N and D, the event and the error flags leave in the apply
+// cycle, and the register holds the new row in the next cycle for the write.
 module tio_obb_row_update
   import tio_obb_pkg::*;
   import tio_obb_levels_pkg::*;
 (
-  input  logic                               i_clk,
-  input  logic                               i_rst_n,
-  input  logic                               i_apply,
-  input  side_e                              i_side,
-  input  price_t                             i_price,
-  input  delta_t                             i_qty_delta,
-  input  logic signed   [               1:0] i_count_delta,
-  input  side_row_t                          i_row,
-  input  side_header_t                       i_header,
-  input  logic          [NUM_ROW_LEVELS-1:0] i_better,
-  input  logic          [NUM_ROW_LEVELS-1:0] i_equal,
-  output side_header_t                       o_header,
-  output logic                               o_event_valid,
-  output event_opcode_e                      o_event_opcode,
-  output level_t                             o_event_level,
-  output event_qty_t                         o_event_qty,
-  output logic                               o_no_level,
-  output logic                               o_overflow,
-  output side_row_t                          o_row
+  input  logic                i_clk,
+  input  logic                i_rst_n,
+  input  logic                i_load,
+  input  side_row_t           i_load_row,
+  input  logic                i_apply,
+  input  side_e               i_side,
+  input  price_t              i_price,
+  input  delta_t              i_qty_delta,
+  input  logic signed   [1:0] i_count_delta,
+  input  side_header_t        i_header,
+  input  level_mask_t         i_better,
+  output side_header_t        o_header,
+  output logic                o_event_valid,
+  output event_opcode_e       o_event_opcode,
+  output level_t              o_event_level,
+  output event_qty_t          o_event_qty,
+  output logic                o_no_level,
+  output logic                o_overflow,
+  output side_row_t           o_row
 );
 
   localparam int unsigned LAST_LEVEL = NUM_ROW_LEVELS - 1;
@@ -34,8 +34,10 @@ module tio_obb_row_update
   localparam nlevels_t FULL_ROW = nlevels_t'(NUM_ROW_LEVELS);
   localparam nlevels_t FIRST_HIDDEN = nlevels_t'(NUM_EVENT_LEVELS);
 
-  typedef logic [NUM_ROW_LEVELS-1:0] level_mask_t;
   typedef logic signed [SUM_W-1:0] sum_t;
+
+  side_row_t row_r;
+  side_row_t row_nxt;
 
   // Rank
   level_mask_t at_rank;
@@ -65,14 +67,12 @@ module tio_obb_row_update
   logic deep_remove;
   logic deep_any;
 
-  // New row
+  // Level selects
   book_level_t new_level;
   level_mask_t sel_new;
   level_mask_t sel_prev;
   level_mask_t sel_next;
   level_mask_t sel_keep;
-  side_row_t row_nxt;
-  side_row_t row_r;
 
   // The compares mark the levels that are better than the price, so they
   // form a run from level 0, and the rank is where the run ends.
@@ -90,15 +90,16 @@ module tio_obb_row_update
     end
   end
 
-  assign exists = |i_equal;
   assign rank_is_end = rank == i_header.levels;
+  assign exists = !rank_is_end && found.price == i_price;
   assign visible = rank < FIRST_HIDDEN;
 
-  // Level at the rank
+  // Level at the rank, and one adder for its quantity. The rank is below N
+  // unless it is at the end of the row.
   always_comb begin
     found = '0;
     for (int unsigned i = 0; i < NUM_ROW_LEVELS; i++) begin
-      found = found | (i_equal[i] ? i_row[i] : '0);
+      found = found | (at_rank[i] ? row_r[i] : '0);
     end
   end
 
@@ -134,7 +135,7 @@ module tio_obb_row_update
       o_header.levels = i_header.levels - 1'b1;
     end
     if (falls_out) begin
-      o_header.deep = i_header.deep + deep_t'(i_row[LAST_LEVEL].count);
+      o_header.deep = i_header.deep + deep_t'(row_r[LAST_LEVEL].count);
     end
     if (deep_add) begin
       o_header.deep = i_header.deep + 1'b1;
@@ -154,14 +155,14 @@ module tio_obb_row_update
       o_event_qty = event_qty(qty_held);
     end else if (remove_level) begin
       o_event_opcode = EV_DELETE;
-      o_event_qty = (i_header.levels > FIRST_HIDDEN) ? event_qty(i_row[NUM_EVENT_LEVELS].qty) : '0;
+      o_event_qty = (i_header.levels > FIRST_HIDDEN) ? event_qty(row_r[NUM_EVENT_LEVELS].qty) : '0;
     end else begin
       o_event_opcode = EV_INSERT;
       o_event_qty = event_qty(i_qty_delta[QTY_W-1:0]);
     end
   end
 
-  // New row
+  // New level
   always_comb begin
     new_level.price = i_price;
     if (into_row) begin
@@ -173,27 +174,30 @@ module tio_obb_row_update
     end
   end
 
-  assign sel_new  = (update || into_row) ? at_rank : '0;
-  assign sel_prev = into_row ? after_rank : '0;
-  assign sel_next = remove_level ? ~i_better : '0;
+  // Insert and append take the new level at the rank and shift the levels
+  // after it down, a delete shifts the levels from the rank up. Outside the
+  // apply cycle every level keeps its value.
+  assign sel_new  = (i_apply && (update || into_row)) ? at_rank : '0;
+  assign sel_prev = (i_apply && into_row) ? after_rank : '0;
+  assign sel_next = (i_apply && remove_level) ? ~i_better : '0;
   assign sel_keep = ~(sel_new | sel_prev | sel_next);
 
   always_comb begin
     for (int unsigned i = 0; i < NUM_ROW_LEVELS; i++) begin
-      row_nxt[i] = (sel_keep[i] ? i_row[i] : '0) | (sel_new[i] ? new_level : '0);
+      row_nxt[i] = (sel_keep[i] ? row_r[i] : '0) | (sel_new[i] ? new_level : '0);
       if (i > 0) begin
-        row_nxt[i] = row_nxt[i] | (sel_prev[i] ? i_row[i-1] : '0);
+        row_nxt[i] = row_nxt[i] | (sel_prev[i] ? row_r[i-1] : '0);
       end
       if (i < LAST_LEVEL) begin
-        row_nxt[i] = row_nxt[i] | (sel_next[i] ? i_row[i+1] : '0);
+        row_nxt[i] = row_nxt[i] | (sel_next[i] ? row_r[i+1] : '0);
       end
     end
   end
 
+  // The row is a data register without reset. It is only read in the two
+  // cycles after a load, which come before the next load.
   always_ff @(posedge i_clk) begin
-    if (i_apply) begin
-      row_r <= row_nxt;
-    end
+    row_r <= i_load ? i_load_row : row_nxt;
   end
 
   assign o_row = row_r;
@@ -240,6 +244,9 @@ module tio_obb_row_update
   a_written_row_sound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) written_r |-> row_sound);
 
+  a_load_not_in_apply :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_load && i_apply));
+
   a_levels_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_apply |-> i_header.levels <= FULL_ROW && o_header.levels <= FULL_ROW);
@@ -248,10 +255,8 @@ module tio_obb_row_update
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_apply |-> (i_better & (i_better + 1'b1)) == '0);
 
-  a_equal_at_rank :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> $onehot0(
-      i_equal
-  ) && (i_equal & ~at_rank) == '0);
+  a_rank_within_row :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> rank <= i_header.levels);
 
   a_count_delta_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_apply |-> i_count_delta != -2'sd2);
