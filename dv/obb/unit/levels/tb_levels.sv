@@ -28,6 +28,7 @@ module tb_levels;
   localparam int unsigned REACH_INSTR = 103;
   localparam int unsigned UNBUILT_INSTR = 104;
   localparam int unsigned PUBLISH_INSTR = 105;
+  localparam int unsigned LIMITS_INSTR = 109;
   localparam int unsigned RECOVERY_FIRST = 110;
   localparam int unsigned RECOVERY_COUNT = 20;
   localparam int unsigned NUM_BUSY = 5;
@@ -138,6 +139,8 @@ module tb_levels;
     COV_SAME_ROW,
     COV_SAME_HEADER,
     COV_MODIFY_SAME_ROW,
+    COV_FORWARD_READ,
+    COV_PRICE_LIMIT,
     COV_SWEEP,
     COV_RESET,
     COV_BOOK_READ,
@@ -178,6 +181,8 @@ module tb_levels;
       500,  // consecutive operations on one row
       500,  // consecutive operations on one header
       100,  // both operations of a MODIFY on one row
+      20,  // a publish or book copy of the row written by the operation before
+      8,  // level operations at price 0 or 2^32 - 1
       2,  // memory sweeps
       1,  // resets in traffic
       5000  // book window reads
@@ -371,8 +376,11 @@ module tb_levels;
     ref_level_t      level;
 
     instr = int'(level_op.instr);
-    side = level_op.side;
-    size = ref_rows[instr][side].size();
+    side  = level_op.side;
+    size  = ref_rows[instr][side].size();
+    if (level_op.price == '0 || level_op.price == '1) begin
+      cov[COV_PRICE_LIMIT]++;
+    end
     delta = longint'(level_op.qty_delta);
     made_event = 1'b0;
     opcode = EV_UPDATE;
@@ -1204,6 +1212,29 @@ module tb_levels;
     d_instr(STIM_ROOM, 0, SIDE_BID, ROOM_RANDOM);
   endfunction
 
+  // Levels at both ends of the price range on both sides
+  function automatic void directed_price_limits(input int instr);
+    int id[$];
+
+    d_instr(STIM_PUBLISH, instr, SIDE_BID, 0);
+    for (int side_index = 0; side_index < SIDES; side_index++) begin
+      side_e side;
+      side = side_e'(side_index);
+      id.delete();
+      id.push_back(d_add(instr, side, 5, 1));
+      id.push_back(d_add(instr, side, 0, 2));
+      id.push_back(d_add(instr, side, 0, 3));
+      id.push_back(d_add(instr, side, 32'hFFFF_FFFF, 4));
+      id.push_back(d_add(instr, side, 32'hFFFF_FFFE, 5));
+      d_raw(instr, side, 0, 7, 0);
+      d_instr(STIM_BOOK, instr, side, 0);
+      d_order(STIM_DELETE, id[1], 0, 0);
+      d_order(STIM_DELETE, id[3], 0, 0);
+      d_order(STIM_DELETE, id[2], 0, 0);
+      d_instr(STIM_BOOK, instr, side, 0);
+    end
+  endfunction
+
   // Errors of an unbuilt instrument are counted but neither mark nor post it
   function automatic void directed_unbuilt();
     int first;
@@ -1245,6 +1276,7 @@ module tb_levels;
     directed_publish_exhaustion(PUBLISH_INSTR + 1, 1'b1, 1'b0, 1'b0);
     directed_publish_exhaustion(PUBLISH_INSTR + 2, 1'b0, 1'b1, 1'b0);
     directed_publish_exhaustion(PUBLISH_INSTR + 3, 1'b0, 1'b0, 1'b0);
+    directed_price_limits(LIMITS_INSTR);
     directed_recovery();
     for (int i = 0; i < NUM_BUSY; i++) begin
       d_instr(STIM_PUBLISH, BUSY_INSTR[i], SIDE_BID, 0);
@@ -1338,6 +1370,11 @@ module tb_levels;
     end
 
     if (next_op_valid) begin
+      if (last_op_valid && last_op_cycle + 2 == cycle + 1 && last_op.kind == OP_LEVEL
+          && last_op.instr == next_op.instr && last_op.side == next_op.side
+          && (next_op.kind == OP_PUBLISH || (next_op.kind == OP_MAINT && next_op.book))) begin
+        cov[COV_FORWARD_READ]++;
+      end
       if (last_op_valid && last_op_cycle + 2 == cycle + 1 && last_op.kind != OP_MAINT && next_op.kind != OP_MAINT
           && last_op.instr == next_op.instr && next_op.kind inside {OP_LEVEL, OP_NONE, OP_MARK,
           OP_PUBLISH}) begin
