@@ -9,7 +9,6 @@ package tio_obb_pkg;
   localparam int unsigned NUM_BUCKETS = 4096;
   localparam int unsigned NUM_BANKS = 2;
   localparam int unsigned NUM_WAYS = 8;
-  localparam int unsigned WAY_W = 3;
   localparam int unsigned TILE_DEPTH = 256;
 
   // Message fields
@@ -23,9 +22,6 @@ package tio_obb_pkg;
   // Order table
   localparam int unsigned EPOCH_W = 2;
   localparam int unsigned CLEAR_LIST_DEPTH = 16;
-
-  localparam int unsigned MIX_ROT_A = 25;
-  localparam int unsigned MIX_ROT_B = 27;
 
   // Hash mix: four Feistel rounds on the id's 32-bit halves, with round
   // keys of each bank
