@@ -66,8 +66,9 @@ A PUBLISH clears unbuilt in its first slot and judges each side in the slot
 of that side, bid first. An exhausted side counts ``EXHAUSTED`` and marks the
 instrument, which is built by then, so the post is tried in that slot. For
 example, a snapshot that leaves the bid side with 15 levels and one deep
-order gives ``EXHAUSTED`` once while it is built (unbuilt, no marking) and
-once more at the PUBLISH, which posts the instrument from its bid slot.
+order counts ``EXHAUSTED`` once during the snapshot, without a marking
+because the instrument is unbuilt, and once more at the PUBLISH, which posts
+the instrument from its bid slot.
 
 Events of an unbuilt instrument are dropped and events of a marked one leave
 as resync. The newest event of an open packet stays in the hold register of
@@ -325,7 +326,7 @@ on a failure:
      - 30,000 messages on unbuilt instruments against books and orders kept
        in a plain list, with window and counter reads
    * - Planted faults
-     - 29 wrong responses, each of which the model must report
+     - 30 wrong responses, each of which the model must report
 
 The planted faults print ``ERROR`` lines, and the self-test passes only when
 every one of them was reported and no other case reported anything.

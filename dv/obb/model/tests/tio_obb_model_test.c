@@ -858,6 +858,28 @@ static void case_bounds(void)
   tio_obb_model_apb(now++, 1, BOOK_SEL, 80, 0, 0);
   read_reg(BOOK_INFO, UNBUILT, 0);
   expect_caught();
+
+  begin("window write set up after a CLEAR_ALL and done before its sweep");
+  settle();
+  add(80, BID, 1, 50, 5, 1);
+  settle();
+  send(CLEAR_ALL, 0, 0, 0, 0, 0, 1);
+  tio_obb_model_apb_setup(now, 1, BOOK_SEL, 80);
+  now += 4;
+  tio_obb_model_apb(now++, 1, BOOK_SEL, 80, 0, 0);
+  read_reg(BOOK_INFO, UNBUILT | 1u, 0);
+  expect_clean();
+
+  begin("copy after a CLEAR_ALL from a write set up after it and done before its sweep");
+  settle();
+  add(80, BID, 1, 50, 5, 1);
+  settle();
+  send(CLEAR_ALL, 0, 0, 0, 0, 0, 1);
+  tio_obb_model_apb_setup(now, 1, BOOK_SEL, 80);
+  now += 4;
+  tio_obb_model_apb(now++, 1, BOOK_SEL, 80, 0, 0);
+  read_reg(BOOK_INFO, UNBUILT, 0);
+  expect_caught();
 }
 
 // Faults the model must report
