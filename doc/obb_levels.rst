@@ -10,10 +10,10 @@ Tioga-OBB interface specification, sections Level book and Instrument state,
 and the slot schedule is in the Tioga-OBB design, section Slot schedule.
 
 The unit is three files. ``tio_obb_levels_pkg`` holds the row and header
-types, ``tio_obb_row_update`` is the apply stage of one level operation on
-one side row, and ``tio_obb_levels`` holds the memories, the forwarding, the
-rank compares, the instrument state, the results, the recovery posts and the
-book window.
+types, ``tio_obb_row_update`` holds the row register and applies one level
+operation to it, and ``tio_obb_levels`` holds the memories, the forwarding,
+the rank compares, the instrument state, the results, the recovery posts and
+the book window.
 
 Ports
 -----
@@ -70,8 +70,8 @@ A side row holds 32 levels, best first. Level k sits in bits 81k+80 to 81k of
 the 2,592-bit word, and each level is a price (32 bits), an aggregate
 quantity (32 bits) and an order count (17 bits), in that order from the top.
 Only levels below N are defined. The sweep writes headers only, and a row
-beyond N may hold anything, so every use of a row (rank, publish, book copy)
-masks the levels at N and above.
+beyond N may hold anything, so every use of a row (rank, publish, book
+window) masks the levels at N and above.
 
 The header of an instrument is one 49-bit word:
 
@@ -115,35 +115,42 @@ Pipeline
        operation is compared with the one in the apply stage for forwarding.
    * - L+1
      - forward and rank
-     - Row and header are taken from the memory or from the write of the
-       operation before. 32 compares give the better and equal masks.
+     - The row register and the header register take the memory's words, or
+       the words that the operation before is writing. 32 compares give the
+       better mask.
    * - L+2
      - apply
-     - The row update picks the case of the level table, shifts or updates
-       the row and forms the event. The instrument state, exhaustion and the
-       post try are worked out here.
+     - The row update picks the case of the level table and rewrites the row
+       register in place. The header register takes the new header, and the
+       event, exhaustion and the post try are worked out.
    * - L+3
      - write and result
-     - Row and header are written back, and result, post and counter pulses
-       leave from registers.
+     - Both registers are written back, and the result, post and counter
+       pulses leave.
 
 Reads of the next operation come at L+2 and writes at L+3, so with operations
 an even number of cycles apart the one port of each memory never sees a read
 and a write in one cycle. The read data has to be captured at L+1, because
 the write of the operation before makes the macro's read data unknown from
-L+2 on. The unit holds two row registers: the forwarded row of the apply
-stage and the written row in the row update. Each stays put for two cycles,
-because operations come at most every second cycle.
+L+2 on.
+
+The row lives in one register of 2,592 bits from L+1 to L+3. It is loaded
+once, rewritten once and written from directly, which is safe because the
+next operation loads it at its own L+1, our L+3 at the earliest. The header
+register works the same way. The operation itself is held in ``op_r`` from
+L+1 to L+2. Each bit of the row register takes one of eight sources: the
+four memory tiles, the bit itself, the new level, and the bits of the levels
+above and below.
 
 Forwarding
 ~~~~~~~~~~
 
 The operation before writes in this operation's L+1, so its read at L misses
 that write. At L we compare the instrument and side with the operation in the
-apply stage and register the outcome. At L+1 the row comes from the written
-row register when the operation before was an ``OP_LEVEL`` of the same row,
-and the header comes from the header being written when the operation before
-was of the same instrument. An ``OP_LEVEL`` always writes its row, even when
+apply stage and register the outcome. At L+1 the row register keeps its
+value when the operation before was an ``OP_LEVEL`` of the same row, and the
+header register takes the header being written when the operation before was
+of the same instrument. An ``OP_LEVEL`` always writes its row, even when
 nothing changed, so that the forwarding test does not wait for the apply
 stage. ``OP_NONE``, ``OP_LEVEL``, ``OP_MARK``, ``OP_CLEAR`` and
 ``OP_PUBLISH`` write the header. The operation two before has written by L
@@ -152,21 +159,24 @@ and is seen in the memory.
 Rank
 ----
 
-For a price p the bid compare of level i is ``price > p`` and the ask compare
-is ``price < p``, both masked to i < N. Because the stored prices are
-strictly ordered, the better mask is a run of ones from level 0, and the rank
-k is where the run ends (0 to 32). The equal mask has at most one bit, at k,
-and the level exists when it is set. For example, a bid row 101, 100, 98 with
-N = 3 and p = 99 gives the better mask 011, k = 2 and no level, so an add
-inserts at level 2.
+For a price p the rank k is the number of stored levels better than p. We
+use one magnitude compare per level for both sides. A bid level is better
+when its price is above p. An ask level is better when its price is not
+above p - 1, and no ask level is better than p = 0. The compares are masked
+to i < N. Because the stored prices are strictly ordered, the better mask is
+a run of ones from level 0, and k is where the run ends (0 to 32). The level
+at the rank is picked in the apply stage, and the level exists when k < N
+and its price is p. For example, a bid row 101, 100, 98 with N = 3 and p = 99
+gives the better mask 011 and k = 2, and level 2 has price 98, so the level
+does not exist and an add inserts at level 2.
 
 Level table
 -----------
 
 The row update takes the counts delta as the kind of operation: +1 adds, -1
-removes, 0 changes. The quantity of level k is taken with the equal mask,
-``qty_delta`` is added with two extra bits, and the sum is held at 0 or
-2^32 - 1, which raises ``OVERFLOW``.
+removes, 0 changes. Level k is picked once, ``qty_delta`` is added to its
+quantity with two extra bits, and the sum is held at 0 or 2^32 - 1, which
+raises ``OVERFLOW``.
 
 .. list-table::
    :header-rows: 1
@@ -225,7 +235,8 @@ quantity would go below zero, because the stored quantity was wrong.
 
 Insert and append use the same row selects: level k takes the new level and
 every level after k takes the one before it, which for an append only moves
-undefined levels. The new row is
+undefined levels. Outside the apply stage of an ``OP_LEVEL`` every level keeps
+its value. The new row is
 
 * level i < k kept,
 * level k new (insert, append) or updated (add, remove, change),
@@ -242,21 +253,23 @@ unbuilt instrument makes no event and is neither marked nor posted, while its
 errors are still counted. ``OP_CLEAR`` writes the header with N = D = 0 on
 both sides, unbuilt set and marked and posted clear. Its rows are not
 touched. ``OP_PUBLISH`` clears unbuilt in both of its slots, which is the
-same as clearing it in the first.
+same as clearing it in the first, and then judges its side for exhaustion.
 
 Exhaustion and turn
 ~~~~~~~~~~~~~~~~~~~
 
-Exhaustion is judged once per message, at the slot with ``op_last``, on that
-slot's side after its operation: D > 0 and N < 16. The slot is judged when
-it is an ``OP_LEVEL``, or an ``OP_NONE`` whose slot before was an
+A side is judged once per message, after the message's last level operation:
+it is exhausted when D > 0 and N < 16. The slot with ``op_last`` is judged
+when it is an ``OP_LEVEL``, or an ``OP_NONE`` whose slot before was an
 ``OP_LEVEL`` without ``op_last``. The second form is the MOVE slot of a
 MODIFY that kept its price. We remember that first slot in one flag, which
 every message slot sets or clears and maintenance slots leave alone. An
-exhausted side counts ``EXHAUSTED`` and marks the instrument, and the result
-then has ``turn`` set, so that the egress turns the event it holds from the
-same message into resync. For a single-slot message the egress holds no such
-event, and ``turn`` changes nothing.
+exhausted side counts ``EXHAUSTED`` and marks the instrument.
+
+An exhausted slot sets ``turn`` in its result only when the first slot of
+the same message left an event, so that the egress turns that held event into
+resync. A second flag remembers whether the first slot left an event, and a
+single-slot message never sets ``turn``.
 
 For example, take a bid side with levels 100, 99, 98, 97, 95 down to 84
 (N = 16) and one deep order. A MODIFY moves the only order at 97 to 96. The
@@ -265,6 +278,15 @@ not judged. The MOVE slot inserts 96 at level 3 (N = 16) and is judged, so
 the side is not exhausted. Had the order moved to 50, the MOVE slot would
 have made a deep add with N = 15 and D = 2, the side would be exhausted, and
 the MOVE's result would carry ``turn`` for the held delete.
+
+Each ``OP_PUBLISH`` slot judges its own side, the bid side in the first slot
+and the ask side in the second, after clearing unbuilt. An exhausted side
+counts ``EXHAUSTED`` and marks the instrument in its own slot, so a PUBLISH
+with both sides exhausted counts twice. The slot's post try sees the mark.
+A publish result never sets ``turn``, because its events are resync anyway.
+For example, a snapshot that ends with 15 bid levels and one deep bid order
+counts ``EXHAUSTED`` in the bid slot, which also tries the post, and every
+later event of the instrument leaves as resync until the next CLEAR.
 
 Posts
 ~~~~~
@@ -299,19 +321,24 @@ Every result copies ``last``, ``op_last`` and ``seq`` from its operation.
      - No event. ``OP_CLOSE`` touches no memory.
 
 ``event_data.instr`` and ``event_data.side`` are set on every result, and
-``level`` and ``qty`` are zero when there is no event.
+``level`` and ``qty`` are zero when there is no event. The result is defined
+only while ``o_res_valid`` is high. ``publish_qty`` is formed at L+3 from the
+row register, which a PUBLISH leaves unchanged, and is defined only on a
+publish result.
 
 Book window
 -----------
 
 An ``OP_MAINT`` with ``book`` set reads the row and header like any other
-operation and, at L+2, copies levels 0 to 15 (zero at N and above), N, D and
+operation and, at L+2, copies levels 0 to 15 from the row register, N, D and
 the three state bits into the copy registers. These are reset to zero and
 keep their value until the next copy. ``o_book_done`` pulses at L+3.
 ``o_book_rdata`` is word ``i_book_word`` of the copy, decoded from the
 registers without a clock: word 0 is ``BOOK_INFO`` as the register table of
 the specification lays it out, and words 1 + 3k, 2 + 3k and 3 + 3k are the
-price, quantity and count of level k. Other words read 0.
+price, quantity and count of level k. The decode picks the level first and
+the field second. Levels at the copied N and above read 0, so the copy itself
+is not masked. Other words read 0.
 
 Verification
 ------------
@@ -322,12 +349,16 @@ output in every cycle against a reference book written from the level table.
 The reference keeps each side as a list of levels and counts the rank by
 walking it. Directed cases come first: every case of the level table on both
 sides, held quantities at both limits, a full row with level 31 falling out
-with three orders, deep orders, the MODIFY example above both ways, an
-unbuilt instrument, and posts that find no room and succeed later. Random
-traffic then follows order-table rules (ADD, MODIFY, REDUCE, DELETE on a
-list of live orders) with raw level operations, errors, CLEAR, PUBLISH,
-CLOSE, book copies, idle slots, sweeps and one reset. The test fails unless
-each case has been seen a minimum number of times.
+with three orders, deep orders, the MODIFY example above both ways, a MODIFY
+of a deep order that stays deep on an exhausted side (no ``turn``), an
+unbuilt instrument, PUBLISH of snapshots with the bid side, the ask side,
+both sides or neither side exhausted, levels at prices 0 and 2^32 - 1 on both
+sides, and posts that find no room and succeed later. Random traffic then
+follows order-table rules (ADD, MODIFY, REDUCE, DELETE on a list of live
+orders) with raw level operations, errors, CLEAR, PUBLISH, CLOSE, book
+copies, idle slots, sweeps and one reset. The test fails unless each case has
+been seen a minimum number of times, among them publishes and book copies of
+the row that the operation before has just written.
 
 .. list-table::
    :header-rows: 1
@@ -348,11 +379,39 @@ each case has been seen a minimum number of times.
      - 4
      - 30,000, with the unit's state random at the start
 
-Synthesis of the unit alone at the slow corner gave 35,822 cells, 7,367 of
-them registers, and 272 macros (912,249 um2 of the 917,504 um2 in all). The
-estimate met the 2,560 ps clock with 41 ps to spare, on the path from the
-equal mask through the quantity adder and the hold at the limits into the
-row register. Synthesis traded the spare time for area (the quantity adder is
-a ripple chain) and estimated about 1,200 ps to spare for a build for speed.
-The equivalence checker found the synthesized netlist equal to the RTL, with
-the macros compared at their pins.
+Synthesis
+---------
+
+The results below are at the slow corner with the 2,560 ps clock. The
+builder's synthesis keeps the unit as a module of its own, and the unit
+alone was also synthesized and checked for equivalence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Cells
+     - Registers
+     - Macros
+     - Spare time
+   * - Whole builder, ``tio_obb_levels``
+     - 26,342
+     - 4,241
+     - 272
+     - 20 ps (whole builder)
+   * - Unit alone
+     - 25,001
+     - 4,241
+     - 272
+     - 18 ps
+
+Before the row was kept in one register, the same runs gave 38,858 and
+35,550 cells (7,367 registers). The row register and the select in front of
+it take about six cells for each of its 2,592 bits. Runs of the unit alone
+with parts left out give about 4,600 cells for the copied levels of the book
+window and about 1,000 for the rank compares. The latest path of the unit
+runs from the better mask through the level at the rank, the quantity adder
+and the hold at the limits into the row register. Synthesis trades the spare time for area
+and estimated about 1,160 ps to spare for a build for speed. The equivalence
+checker found the synthesized netlist of the unit equal to the RTL, with the
+272 macros compared at their pins.
