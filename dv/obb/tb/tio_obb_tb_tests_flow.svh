@@ -538,7 +538,7 @@ class test_registers extends test_base;
     e.apb.read_ok(REG_ORDER_QTY, value);
 
     unlisted = '{16'h0002, 16'h0010, 16'h003C, counter_reg(NUM_COUNTERS), 16'h00FC, 16'h0108,
-                 16'h013C, 16'h014C, book_level_reg(NUM_EVENT_LEVELS, 0), 16'h0200, 16'h0210,
+                 16'h013C, 16'h014C, book_level_reg(NUM_EVENT_LEVELS, 0), 16'h020C, 16'h021C,
                  16'h02FC, REG_ORDER_QTY + 4, REG_ORDER_QTY + 8, REG_ORDER_QTY + 12,
                  REG_ORDER_QTY + 16, 16'h03FC, 16'h0400, 16'h1200, 16'h8104, 16'hFFFC};
     foreach (unlisted[index]) begin
