@@ -295,6 +295,11 @@ The operations are:
      - any other case
      - Nothing changes. No event. ``NO_LEVEL`` counted, instrument marked.
 
+The last row cannot be reached from the ports while the order table and the
+level book agree, because every live order's price is then a stored level or
+worse than every stored level with D > 0. It is kept as a check of that
+agreement.
+
 A quantity that would pass 2^32 - 1 is held at 2^32 - 1, and one that would
 go below zero is held at 0. In both cases the operation is otherwise applied,
 its event is made, and ``OVERFLOW`` is counted and the instrument marked. An
