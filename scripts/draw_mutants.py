@@ -2,7 +2,8 @@
 """Draw one-line RTL faults and append them to the mutant table.
 
 The units are the modules that the top level instantiates, each with the
-modules below it. Candidate lines are split into control and datapath lines,
+modules below it that lie in the top level's own folder, so the memory
+wrappers stay out. Candidate lines are split into control and datapath lines,
 and every unit's two groups are shuffled with shuf from a random stream fixed
 by the seed. Control rows are taken first, one unit at a time in a shuffled
 unit order, and datapath rows continue the same rotation, so every unit gets a
@@ -12,6 +13,7 @@ row number. Rows already in the table are never changed, and their lines are
 not drawn again.
 
 Usage: draw_mutants.py --count 30 --seed 1 [--table dv/mutants/table.csv]
+       draw_mutants.py --top tio_obb --prefix BM --table dv/mutants/obb_table.csv --count 24 --seed 1
 
 A row whose line is gone leaves the table, and a later draw with --units and
 --kind can replace it in the same unit and group.
@@ -27,7 +29,6 @@ import sys
 import tempfile
 
 RTL_DIR = "rtl"
-TOP_MODULE = "tio_obt"
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test", "waiver"]
 
 SKIPPED_LINE = re.compile(
@@ -184,14 +185,28 @@ def mutate(line, start):
     return None, None
 
 
-def module_file(name):
-    return os.path.join(RTL_DIR, name + ".sv")
+def top_folder(top):
+    """Folder under rtl/ that holds the top level's file."""
+    for folder, _, files in sorted(os.walk(RTL_DIR)):
+        if top + ".sv" in files:
+            return folder
+    sys.exit(f"draw_mutants: no file {top}.sv under {RTL_DIR}")
 
 
-def units():
+def unit_name(top, module):
+    """tio_obb_levels is unit levels under tio_obb, tio_kernel is kernel under tio_obt."""
+    for prefix in (top + "_", "tio_"):
+        if module.startswith(prefix):
+            return module[len(prefix):]
+    return module
+
+
+def units(top):
     """{unit name: files}, one unit per module that the top level instantiates."""
+    folder = top_folder(top)
+
     def below(name, seen):
-        path = module_file(name)
+        path = os.path.join(folder, name + ".sv")
         if name in seen or not os.path.isfile(path):
             return []
         seen.add(name)
@@ -202,17 +217,25 @@ def units():
             files += below(child, seen)
         return files
 
-    with open(module_file(TOP_MODULE), encoding="utf-8") as handle:
+    top_path = os.path.join(folder, top + ".sv")
+    with open(top_path, encoding="utf-8") as handle:
         tops = INSTANCE.findall(handle.read())
     if not tops:
-        sys.exit(f"draw_mutants: no unit instance found in {module_file(TOP_MODULE)}")
+        sys.exit(f"draw_mutants: no unit instance found in {top_path}")
     result = {}
     for name in tops:
-        files = below(name, {TOP_MODULE})
+        files = below(name, {top})
         if not files:
-            sys.exit(f"draw_mutants: unit {name} has no file {module_file(name)}")
-        result[name.removeprefix("tio_")] = files
+            sys.exit(f"draw_mutants: unit {name} has no file {os.path.join(folder, name + '.sv')}")
+        result[unit_name(top, name)] = files
     return result
+
+
+def row_number(row_id, prefix):
+    number = row_id[len(prefix):]
+    if not row_id.startswith(prefix) or not number.isdigit():
+        sys.exit(f"draw_mutants: row {row_id} does not have the id prefix {prefix}")
+    return int(number)
 
 
 def one_bit_names(text):
@@ -333,6 +356,8 @@ def main():
     parser.add_argument("--count", type=int, required=True, help="rows to add, half of them control")
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--table", default="dv/mutants/table.csv")
+    parser.add_argument("--top", default="tio_obt", help="top module, whose instances are the units")
+    parser.add_argument("--prefix", default="M", help="id prefix of the table's rows")
     parser.add_argument("--units", nargs="*", help="units to draw from, all if not given")
     parser.add_argument("--kind", choices=("both", "control", "data"), default="both",
                         help="draw half of each group, or only one group")
@@ -343,9 +368,9 @@ def main():
         with open(args.table, newline="", encoding="utf-8") as handle:
             rows = list(csv.DictReader(handle))
     taken = {(row["file"], int(row["line"])) for row in rows}
-    next_id = 1 + max((int(row["id"].lstrip("M")) for row in rows), default=0)
+    next_id = 1 + max((row_number(row["id"], args.prefix) for row in rows), default=0)
 
-    all_units = units()
+    all_units = units(args.top)
     chosen = args.units or list(all_units)
     unknown = sorted(set(chosen) - set(all_units))
     if unknown:
@@ -373,7 +398,7 @@ def main():
         with open(path, encoding="utf-8") as handle:
             line = handle.read().split("\n")[int(number) - 1]
         operator, new = mutate(line, next_id)
-        new_rows.append({"id": f"M{next_id:03d}", "unit": unit, "file": path, "line": number, "kind": kind,
+        new_rows.append({"id": f"{args.prefix}{next_id:03d}", "unit": unit, "file": path, "line": number, "kind": kind,
                          "operator": operator, "old": line.strip(), "new": new.strip(), "test": "",
                          "waiver": ""})
         next_id += 1
