@@ -36,9 +36,9 @@ OBB_SYNTH_DIR = $(BUILD)/synth_obb
 OBB_SYNTH_RUN = $(call synth_run,$(OBB_SYNTH_TOP),rtl/tio_obb.f,$(OBB_SYNTH_SDC),$(OBB_SYNTH_KEEP),$(OBB_SYNTH_DIR))
 OBB_SYNTH_REPORT = $(call synth_report,$(OBB_SYNTH_TOP),$(OBB_SYNTH_DIR),-1,45000)
 
-# Mutants
-MUTANT_RUN = python3 tools/run_mutants.py --table dv/mutants/table.csv \
-  --build $(BUILD)/mutants -j $(NPROC) $(if $(MUTANTS),--only $(MUTANTS))
+# Mutants of one table: table, build folder, ids (every row if empty)
+MUTANT_RUN = python3 tools/run_mutants.py --table $(1) \
+  --build $(2) -j $(NPROC) $(if $(3),--only $(3))
 
 # Port budgets of the units from a synthesis of the whole block with the
 # units kept in place. Exit 2 means budgets were written but a path between
