@@ -93,9 +93,21 @@ synth-obb: sources
 	$(OBB_SYNTH_RUN)
 	$(OBB_SYNTH_REPORT)
 
-# MUTANTS="id ..." runs part of the table
+# Both tables run, and a failure in either fails the target after both.
+# MUTANTS="id ..." runs part of them (M... the trigger's rows, BM... the
+# builder's), and a table with none of the named rows is left out.
+mutant_ids   = $(filter $(1)%,$(MUTANTS))
+mutant_table = $(if $(or $(if $(MUTANTS),,all),$(call mutant_ids,$(2))),\
+  { $(call MUTANT_RUN,$(1),$(3),$(call mutant_ids,$(2))); } || status=1;)
+
 mutants: sources
-	$(MUTANT_RUN)
+	@if [ -n "$(filter-out M% BM%,$(MUTANTS))" ]; then \
+	  echo "No mutant table has the rows $(filter-out M% BM%,$(MUTANTS))"; exit 1; \
+	fi
+	status=0; \
+	$(call mutant_table,dv/mutants/table.csv,M,$(BUILD)/mutants) \
+	$(call mutant_table,dv/mutants/obb_table.csv,BM,$(BUILD)/mutants_obb) \
+	exit $$status
 
 # Line and branch coverage in Verilator, at least 90 % of each
 coverage: sources
