@@ -134,6 +134,9 @@ module tb_chain;
                          link_axis.tdata[63:32], link_axis.tdata[31:0], 32'(link_axis.tlast));
       note_link(cycle, link_axis.tdata, link_axis.tlast);
     end
+    if (rst_n === 1'b1 && link_axis.tvalid === 1'b1 && link_axis.tready !== 1'b1) begin
+      link_stalls++;
+    end
     if (rst_n === 1'b1) begin
       tio_obb_model_irq(cycle, 32'(irq));
     end
@@ -240,15 +243,16 @@ module tb_chain;
     trigger_errors   = tio_tb_pkg::tio_model_errors();
     trigger_checks   = tio_tb_pkg::tio_model_checks();
     testbench_errors = sv_errors + tio_tb_pkg::sv_errors;
-    $display("chain: %0d messages, %0d level events in %0d packets, %0d trigger beats, %0d cycles",
-             accept_count, link_events, link_packets, trigger_beats, cycle_count);
+    $display("chain: %0d messages, %0d level events in %0d packets, %0d cycles with the link held by the trigger, %0d trigger beats, %0d cycles",
+             accept_count, link_events, link_packets, link_stalls, trigger_beats, cycle_count);
     $display("chain: feed of %0d adds, %0d modifies, %0d reduces (%0d over), %0d deletes, %0d lost deletes, %0d sweeps, %0d snapshots, %0d malformed packet ends",
              test.feed.adds, test.feed.modifies, test.feed.reduces, test.feed.reduces_over,
              test.feed.deletes, test.feed.lost, test.feed.sweeps, test.feed.snapshots,
              test.feed.malformed_closes);
-    $display("chain: %0d quiet points, %0d sides compared (%0d levels, %0d filled, %0d sides with 32 levels, %0d with deep orders), %0d skipped as unbuilt or marked, %0d recoveries, %0d recovery entries popped",
+    $display("chain: %0d quiet points, %0d sides compared (%0d levels, %0d filled, %0d sides with 32 levels, %0d with deep orders), %0d skipped as unbuilt or marked, %0d recoveries, %0d recovery entries popped, %0d instruments moved to a fresh slot",
              test.quiet_points, test.sides_compared, test.levels_compared, test.levels_filled,
-             test.sides_full, test.sides_deep, test.sides_skipped, test.recoveries, test.popped);
+             test.sides_full, test.sides_deep, test.sides_skipped, test.recoveries, test.popped,
+             test.moves);
     $display("chain: builder counters MALFORMED %0d, NOT_FOUND %0d, REDUCE_OVER %0d, NO_LEVEL %0d, OVERFLOW %0d, EXHAUSTED %0d, RECOVERY_OVERFLOW %0d",
              test.counts[CNT_MALFORMED], test.counts[CNT_NOT_FOUND], test.counts[CNT_REDUCE_OVER],
              test.counts[CNT_NO_LEVEL], test.counts[CNT_OVERFLOW], test.counts[CNT_EXHAUSTED],

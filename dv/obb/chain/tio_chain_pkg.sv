@@ -21,12 +21,14 @@ package tio_chain_pkg;
   localparam int unsigned QUIET_CYCLES = 200;
   localparam int unsigned EDGE_LEVELS = 16;
   localparam int unsigned EDGE_DEEP = 2;
+  localparam int unsigned FREE_SLOTS = 300;
   localparam logic [tio_pkg::MASK_W-1:0] ALL_LEVELS = '1;
 
   // Link log, written by the monitor in tb_chain
   longint unsigned link_events;
   longint unsigned link_packets;
   longint unsigned trigger_beats;
+  longint unsigned link_stalls;
   int unsigned     resyncs[int unsigned];
   bit              watch_on;
   int unsigned     watch_instr;
@@ -462,6 +464,9 @@ package tio_chain_pkg;
     int unsigned           slot_of[int unsigned];
     int unsigned           steps;
     int unsigned           quiet_every;
+    int unsigned           burst_start;
+    int unsigned           next_slot;
+    int unsigned           moves;
     bit                    traffic_done;
 
     int unsigned           quiet_points;
@@ -488,6 +493,8 @@ package tio_chain_pkg;
       feed         = new(e);
       steps        = 6000;
       quiet_every  = 1000;
+      burst_start  = 3000;
+      next_slot    = FREE_SLOTS;
       for (int unsigned index = 0; index < POOL_SIZE; index++) begin
         feed.pool.push_back((167 * index + 3) % TB_INSTRUMENTS);
         instrs.push_back(feed.pool[index]);
@@ -523,6 +530,36 @@ package tio_chain_pkg;
       for (int unsigned core = 0; core < 4; core++) begin
         trigger.credit(core, 64);
       end
+    endtask
+
+    function automatic bit slot_used(input int unsigned slot);
+      foreach (slot_of[instr]) begin
+        if (slot_of[instr] == slot) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Moves an instrument of the pool to a fresh slot of the trigger while
+    // the feed runs. The fresh row is empty and takes the events that follow
+    // the map call's batch boundary, so a PUBLISH of the built instrument
+    // must bring the row back in line with the builder's book.
+    task automatic move_instrument();
+      int unsigned instr;
+      int unsigned slot;
+
+      instr = feed.pool[$urandom_range(feed.pool.size() - 1, 0)];
+      while (slot_used(next_slot)) begin
+        next_slot = (next_slot + 1) % tio_pkg::NUM_SLOTS;
+      end
+      slot      = next_slot;
+      next_slot = (next_slot + 1) % tio_pkg::NUM_SLOTS;
+      trigger.subscribe(0, slot, ALL_LEVELS, 0, 0, 1);
+      trigger.map(instr, slot, moves % 3);
+      slot_of[instr] = slot;
+      feed.publish(instr);
+      moves++;
     endtask
 
     task automatic credit_loop();
@@ -798,6 +835,9 @@ package tio_chain_pkg;
     endtask
 
     task automatic run();
+      int unsigned saved_mean;
+      int unsigned saved_gap;
+
       e.apb.write_ok(REG_CTRL, 32'h1);
       setup_trigger();
       traffic_done = 1'b0;
@@ -809,9 +849,24 @@ package tio_chain_pkg;
       quiet_point("after the first PUBLISH");
 
       for (int unsigned step = 0; step < steps; step++) begin
+        // One stretch of one-message packets at full rate, so that the
+        // trigger sees a batch and a job for almost every event
+        if (step == burst_start) begin
+          saved_mean         = feed.packet_mean;
+          saved_gap          = e.msgs.gap_percent;
+          feed.packet_mean   = 1;
+          e.msgs.gap_percent = 0;
+        end
+        if (step == burst_start + quiet_every) begin
+          feed.packet_mean   = saved_mean;
+          e.msgs.gap_percent = saved_gap;
+        end
         feed.step();
         if (step % 64 == 63) begin
           e.msgs.wait_below(32);
+        end
+        if (step % quiet_every == quiet_every / 2) begin
+          move_instrument();
         end
         if (step % quiet_every == quiet_every - 1) begin
           quiet_point($sformatf("after step %0d", step + 1));
