@@ -293,7 +293,7 @@ package tio_chain_pkg;
       deletes++;
     endfunction
 
-    // A delete for an order that the feed never saw, as after a gap
+    // Delete of an id never added
     function automatic void lost_delete(input int unsigned instr);
       emit(e.make(MSG_DELETE, instr, side_e'($urandom_range(1, 0)), new_id(), $urandom, $urandom));
       lost++;
@@ -365,7 +365,7 @@ package tio_chain_pkg;
                   $urandom));
     endfunction
 
-    // A fresh book: new orders into an unbuilt instrument, then PUBLISH
+    // Fresh book, then PUBLISH
     function automatic void seed_book(
       input int unsigned instr,
       input int unsigned count
@@ -408,7 +408,7 @@ package tio_chain_pkg;
       snapshots++;
     endfunction
 
-    // One random step on an instrument of the pool, hot ones half the time
+    // One random step
     function automatic void step();
       int unsigned     instr;
       int unsigned     draw;
@@ -452,9 +452,7 @@ package tio_chain_pkg;
     endfunction
   endclass
 
-  // The test: trigger set-up, books in the builder, random feed with book
-  // comparisons at quiet points, and the MODIFY across a level with deep
-  // orders
+  // Chained test
   class chain_test;
     env                    e;
     tio_tb_pkg::apb_master trigger;
@@ -505,8 +503,7 @@ package tio_chain_pkg;
       end
     endfunction
 
-    // Trigger: three kernel sets, every instrument mapped, four cores with
-    // different interests, priorities and thresholds
+    // Trigger set-up
     task automatic setup_trigger();
       int unsigned slot;
 
@@ -569,8 +566,7 @@ package tio_chain_pkg;
       end
     endtask
 
-    // Half of the pool starts with a book sent while unbuilt, the rest and
-    // the edge instrument with an empty PUBLISH
+    // First PUBLISH of every instrument
     task automatic build_books();
       foreach (feed.pool[index]) begin
         if (index % 2 == 0) begin
@@ -585,8 +581,7 @@ package tio_chain_pkg;
       feed.close();
     endtask
 
-    // Book comparison of one side: the builder's window against the row
-    // that the trigger model holds
+    // Builder's window against the trigger model's row
     task automatic compare_side(
       input  int unsigned instr,
       input  side_e       side,
@@ -661,16 +656,14 @@ package tio_chain_pkg;
       end
     endtask
 
-    // Every queued message in, no event owed, and the window past every
-    // message
+    // Wait for a quiet block
     task automatic quiet();
       feed.close();
       e.settle();
       e.cycles(QUIET_CYCLES);
     endtask
 
-    // The feed handler's round: pop the recovery FIFO, compare every book,
-    // and send a snapshot of each instrument that was posted or is marked
+    // Recovery and book comparison
     task automatic quiet_point(input string where);
       logic [APB_DATA_W-1:0] entry;
       int unsigned           marked[$];
