@@ -110,6 +110,212 @@ through the calls above and the trigger's through its own contract, and the
 trigger's instruments are mapped and subscribed over APB as in the trigger's
 tests. The test passes only when both models found no error.
 
+Chained test with the trigger
+-----------------------------
+
+The builder's output is meant to be the trigger's input, so ``tb_chain``
+connects them directly. ``o_m_tvalid``, ``o_m_tdata`` and ``o_m_tlast`` of
+``tio_obb`` drive the trigger's ``i_s_tvalid``, ``i_s_tdata`` and
+``i_s_tlast``, and the trigger's ``o_s_tready`` drives the builder's
+``i_m_tready``. Both blocks use their default sizes and share one clock and
+one reset. The testbench reuses the builder's ``env`` for its bus master,
+message driver and message builders (its event sink is never started), and
+the trigger's ``apb_master`` and ``beat_sink``.
+
+One monitor calls both reference models, each in the order of its own
+contract. A handshake on the link is passed to ``tio_obb_model_beat`` and to
+``tio_model_event`` in the same cycle. The builder's model then checks every
+event the builder sends, and the trigger's model checks every delivery beat
+the trigger makes from those events. Neither model knows of the other.
+
+Book comparison
+~~~~~~~~~~~~~~~
+
+Both models can pass while the trigger still misreads the builder, for
+example when an event is valid on its own but leaves a different row in the
+trigger. To catch that, the test compares the books at quiet points. All
+queued messages are in, the builder's model owes no event, and 200 more
+cycles have passed. For every side of every instrument the test writes
+``BOOK_SEL``, reads ``BOOK_INFO`` and ``BOOK_QTY`` 0 to 15, and compares each
+quantity, saturated to 2^20 - 1, with the row that the trigger's model holds
+for the instrument's slot. Sides that are unbuilt or marked are skipped,
+because their rows are known to be stale.
+
+The trigger's model keeps its rows in file-scope state and offers no read.
+``tio_chain_model.c`` therefore includes the model's source and adds
+``tio_chain_trigger_level``, and the file list names this file in place of
+the model's own. The model itself is not changed.
+
+At each quiet point the test also acts as a feed handler. It pops the
+recovery FIFO and sends a snapshot (CLEAR, the book again, PUBLISH) for every
+instrument that was posted or that the comparison found marked.
+
+Set-up and feed
+~~~~~~~~~~~~~~~
+
+Seventeen instruments are mapped in the trigger before the builder sends
+anything: a pool of 16 (instrument 167i + 3) and instrument 4,095 for the
+directed case below. The trigger has three kernel sets and four subscribed
+cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 20 20 20
+
+   * - Core
+     - ``INTEREST``
+     - ``J``, ``PRIO``
+     - ``THRESHOLD``
+     - Slots
+   * - 0
+     - every level
+     - 0, 1
+     - 0
+     - all
+   * - 1
+     - 0x0007_0007
+     - 1, 3
+     - 0
+     - every second
+   * - 2
+     - none
+     - 2, 2
+     - 200,000
+     - all
+   * - 3
+     - 0x0000_FFFF
+     - 4, 0
+     - 0
+     - every third
+
+Half of the pool starts with 80 to 200 orders sent while unbuilt and then a
+PUBLISH, and the rest start with a PUBLISH of an empty book. The random feed
+then runs 6,000 steps, half of them on four hot instruments. Prices sit
+around a best that drifts one tick at a time, with a tail up to 120 ticks
+away, so that many sides hold 32 levels and deep orders. Quantities are
+mostly small, with rare blocks of 300,000 to 900,000 lots that take a level
+past the 20-bit event quantity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Share and form
+   * - ADD
+     - About 40 %, or always while an instrument holds fewer than 12 orders
+       and never above 260
+   * - MODIFY
+     - About 24 %, a new quantity and half the time a price one to three
+       ticks away
+   * - REDUCE
+     - About 16 %, partial, whole, or one in ten larger than the remaining
+       quantity
+   * - DELETE
+     - About 20 %
+   * - Sweep
+     - 0.5 %, every order of the best 1 to 6 levels of one side removed, and
+       one sweep in five takes 10 to 24 levels, which exhausts a side with
+       deep orders
+   * - Lost DELETE
+     - 0.3 %, an id that was never added, which marks the instrument
+   * - Snapshot
+     - 0.2 %, CLEAR, the tracked book with one order in ten gone and up to
+       eight new ones, old ids sent again, then PUBLISH
+
+Packets hold four messages on average, and one packet end in twenty is
+carried by a malformed message, so that the last event takes that message's
+``SEQ``. Steps 3,000 to 3,999 use one-message packets at full rate, so that
+the trigger makes a batch and a job for almost every event. A quiet point
+follows every 1,000 steps.
+
+Halfway between quiet points, one instrument of the pool is moved to a free
+slot of the trigger while the feed runs (core 0 is subscribed to it first).
+The fresh row is empty and takes the instrument's events after the map
+call's batch boundary, and a PUBLISH of the built instrument must then bring
+it back in line with the builder's book by the next quiet point.
+
+MODIFY across a level with deep orders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the first 1,000 steps, instrument 4,095 gets the case from the
+Tioga-OBB interface specification, section Level book, on both sides. The bid
+side holds prices 100 to 97 and 95 to 68, with a single order at 97. Two
+deep orders (67 and 66) go in behind the full row, and levels 16 to 31 are
+then deleted, which leaves N = 16 and D = 2. The ask side mirrors this with
+101 to 104, 106 to 133 and deep orders at 134 and 135. One packet then moves
+the order at 97 to 96 and the order at 104 to 105.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Event
+     - Expected on the link
+   * - 1
+     - delete, bid, level 3, q = 0, ``SEQ`` of the bid MODIFY
+   * - 2
+     - insert, bid, level 3, q = new quantity, same ``SEQ``
+   * - 3
+     - delete, ask, level 3, q = 0, ``SEQ`` of the ask MODIFY
+   * - 4
+     - insert, ask, level 3, q = new quantity, same ``SEQ``, ``TLAST``
+
+No resync event of the instrument may appear, ``BOOK_INFO`` must show
+N = 16, D = 2, built and not marked on both sides, and both rows must match
+the trigger's before and after the MODIFYs.
+
+Pass condition and results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``TEST PASSED`` is printed when neither model and neither testbench package
+reported an error, the builder's model made at least 2,000 checks and the
+trigger's at least 100, at least 2,000 events crossed the link, the trigger
+delivered at least 100 beats, at least 17 sides were compared, and the
+directed case ran. The link also carries assertions for the AXI4-Stream hold
+rule and for known values. Each run takes about half a minute to a minute in the simulator,
+and ``chain_feed_1`` also runs in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - Test
+     - Messages
+     - Link events
+     - Trigger beats
+     - Sides compared
+     - Sides with deep orders
+     - ``EXHAUSTED``
+     - Recoveries
+   * - ``chain_feed_1``
+     - 11,290
+     - 7,718
+     - 5,663
+     - 306
+     - 66
+     - 57
+     - 21
+   * - ``chain_feed_2``
+     - 10,043
+     - 7,362
+     - 5,301
+     - 308
+     - 95
+     - 0
+     - 18
+
+The trigger never held the link (``o_s_tready`` low while ``o_m_tvalid`` is
+high) in either run, even in the stretch of one-message packets. We put this
+down to the builder starting at most one slot every two cycles, each with at
+most one event, outside a PUBLISH. Output stalls of the builder are
+therefore covered by its own tests, not here.
+
+To check that the comparison can fail, a copy of the testbench turned one
+insert at level 2 of instrument 3 into an update on the trigger's side only.
+Both models stayed silent, as expected, and the comparison reported the
+instrument at the next quiet point.
+
 Test plan
 ---------
 
