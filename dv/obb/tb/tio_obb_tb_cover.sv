@@ -33,13 +33,13 @@ module tio_obb_tb_cover
   assign bad          = malformed(i_s_tdata);
 
   // Messages
-  c_add : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_ADD);
-  c_modify : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_MODIFY);
-  c_reduce : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_REDUCE);
-  c_delete : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_DELETE);
-  c_clear : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_CLEAR);
-  c_publish : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_PUBLISH);
-  c_clear_all : cover property (@(posedge i_clk) accept && opcode == MSG_CLEAR_ALL);
+  c_op_add : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_ADD);
+  c_op_modify : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_MODIFY);
+  c_op_reduce : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_REDUCE);
+  c_op_delete : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_DELETE);
+  c_op_clear : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_CLEAR);
+  c_op_publish : cover property (@(posedge i_clk) accept && !bad && opcode == MSG_PUBLISH);
+  c_op_clear_all : cover property (@(posedge i_clk) accept && opcode == MSG_CLEAR_ALL);
   c_malformed_last : cover property (@(posedge i_clk) accept && bad && i_s_tlast);
   c_malformed_open : cover property (@(posedge i_clk) accept && bad && !i_s_tlast);
   c_back_to_back : cover property (@(posedge i_clk) accept ##1 accept);
@@ -47,10 +47,10 @@ module tio_obb_tb_cover
     i_rst_n && i_s_tvalid && !i_s_tready [*64]);
 
   // Events
-  c_update : cover property (@(posedge i_clk) beat && event_opcode == EV_UPDATE);
-  c_insert : cover property (@(posedge i_clk) beat && event_opcode == EV_INSERT);
-  c_delete_event : cover property (@(posedge i_clk) beat && event_opcode == EV_DELETE);
-  c_resync : cover property (@(posedge i_clk) beat && event_opcode == EV_RESYNC);
+  c_event_update : cover property (@(posedge i_clk) beat && event_opcode == EV_UPDATE);
+  c_event_insert : cover property (@(posedge i_clk) beat && event_opcode == EV_INSERT);
+  c_event_delete : cover property (@(posedge i_clk) beat && event_opcode == EV_DELETE);
+  c_event_resync : cover property (@(posedge i_clk) beat && event_opcode == EV_RESYNC);
   c_level_15 : cover property (@(posedge i_clk) beat && event_opcode != EV_RESYNC && event_level == 4'd15);
   c_open_event : cover property (@(posedge i_clk) beat && !i_m_tlast);
   c_output_stalled : cover property (@(posedge i_clk)
