@@ -11,8 +11,8 @@
 #   make synth      synthesis of both blocks and their summaries
 #   make synth-obb  synthesis of the builder alone
 #   make mutants    one-line RTL faults against their tests
-#   make coverage   line and branch coverage of the RTL over the top-level
-#                   tests, and the cover points
+#   make coverage   line and branch coverage of both blocks' RTL over their
+#                   top-level tests, and their cover points
 #   make formal     every proof of formal/proofs.txt (PROOFS="name ...")
 #   make budgets    port budgets of the units and their check
 #   make pnr        release flow: the whole block's netlist in simulation,
@@ -109,10 +109,19 @@ mutants: sources
 	$(call mutant_table,dv/mutants/obb_table.csv,BM,$(BUILD)/mutants_obb) \
 	exit $$status
 
-# Line and branch coverage in Verilator, at least 90 % of each
+# Line and branch coverage in Verilator, at least 90 % of each, the trigger
+# first and then the builder; a miss fails only after both ran
+OBB_COVER_SKIP := rtl/ram/models rtl/obb/tio_obb_pkg.sv rtl/obb/tio_obb_levels_pkg.sv
+
 coverage: sources
+	status=0; \
 	python3 scripts/coverage.py --build $(BUILD)/coverage -j $(NPROC) \
-	  --missed $(BUILD)/coverage/missed.txt
+	  --missed $(BUILD)/coverage/missed.txt || status=1; \
+	python3 scripts/coverage.py --filelist dv/obb/tb/tb_obb.f --top tb_obb \
+	  --build $(BUILD)/coverage_obb -j $(NPROC) --missed $(BUILD)/coverage_obb/missed.txt \
+	  --skip $(OBB_COVER_SKIP) --cover-points dv/coverage/obb_cover_points.txt \
+	  --exclusions dv/coverage/obb_exclusions.txt || status=1; \
+	exit $$status
 
 # PROOFS="name ..." runs part of the list
 formal:
