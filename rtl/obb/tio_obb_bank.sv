@@ -1,13 +1,15 @@
-// One bucket bank of the order table. The bank is split into tiles of
-// TILE_DEPTH buckets, so that the sweep can clean one tile while a slot reads
-// or writes another. Every read returns its word one cycle later, with the
-// write of that cycle to the same bucket forwarded into it, because a read in
-// cycle S cannot see the write that lands in S+1.
+// One bucket bank of the order table. The valid bits and the keys (instrument
+// and epoch of every way) sit in tiles of TILE_DEPTH buckets, each with its
+// own address, so that the sweep can read and clean one tile while a slot
+// uses another. The rest of every way (tag, side, price, quantity) sits in a
+// payload memory of deep tiles on one address, which only the slots use, and
+// the sweep writes nothing but valid bits.
 module tio_obb_bank
   import tio_obb_pkg::*;
 #(
   parameter  int unsigned BUCKETS     = NUM_BUCKETS,
-  parameter  int unsigned WIDTH       = 1056,
+  parameter  int unsigned KEY_W       = 112,
+  parameter  int unsigned PAYLOAD_W   = 936,
   parameter  int unsigned INIT_DEPTH  = NUM_BUCKETS,
   localparam int unsigned BUCKET_BITS = $clog2(BUCKETS),
   localparam int unsigned INIT_ADDR_W = $clog2(INIT_DEPTH)
@@ -19,57 +21,101 @@ module tio_obb_bank
   input logic                   i_init_valid,
   input logic [INIT_ADDR_W-1:0] i_init_addr,
 
-  // Slot read in cycle S, word in S+1
+  // Slot read in cycle S, words in S+1
   input  logic                   i_read,
   input  logic [BUCKET_BITS-1:0] i_read_bucket,
-  output logic [      WIDTH-1:0] o_read_data,
+  output logic [   NUM_WAYS-1:0] o_read_valid,
+  output logic [      KEY_W-1:0] o_read_key,
+  output logic [  PAYLOAD_W-1:0] o_read_payload,
 
   // Slot write-back
   input logic                   i_write,
   input logic [BUCKET_BITS-1:0] i_write_bucket,
-  input logic [      WIDTH-1:0] i_write_data,
+  input logic [   NUM_WAYS-1:0] i_write_valid,
+  input logic [      KEY_W-1:0] i_write_key,
+  input logic [  PAYLOAD_W-1:0] i_write_payload,
 
-  // Sweep read and write-back
+  // Sweep read and write-back of the valid bits
   input  logic                   i_sweep_read,
   input  logic [BUCKET_BITS-1:0] i_sweep_read_bucket,
-  output logic [      WIDTH-1:0] o_sweep_data,
+  output logic [   NUM_WAYS-1:0] o_sweep_valid,
+  output logic [      KEY_W-1:0] o_sweep_key,
   input  logic                   i_sweep_write,
   input  logic [BUCKET_BITS-1:0] i_sweep_write_bucket,
-  input  logic [      WIDTH-1:0] i_sweep_write_data
+  input  logic [   NUM_WAYS-1:0] i_sweep_write_valid
 );
 
   localparam int unsigned TILES = BUCKETS / TILE_DEPTH;
   localparam int unsigned TILE_ADDR_W = $clog2(TILE_DEPTH);
   localparam int unsigned TILE_W = (TILES > 1) ? $clog2(TILES) : 1;
 
+  // Deep payload tiles keep the payload's read select at two words
+  localparam int unsigned LARGE_TILE_DEPTH = 2048;
+  localparam int unsigned PAYLOAD_TILE_DEPTH = (BUCKETS > LARGE_TILE_DEPTH) ? LARGE_TILE_DEPTH
+                                                                            : BUCKETS;
+  localparam int unsigned PAYLOAD_TILES = BUCKETS / PAYLOAD_TILE_DEPTH;
+  localparam int unsigned PAYLOAD_ADDR_W = $clog2(PAYLOAD_TILE_DEPTH);
+
+  typedef logic [BUCKET_BITS-1:0] bucket_index_t;
   typedef logic [TILE_W-1:0] tile_t;
   typedef logic [TILE_ADDR_W-1:0] tile_addr_t;
+  typedef logic [NUM_WAYS-1:0] way_mask_t;
 
-  function automatic tile_t tile_of(input logic [BUCKET_BITS-1:0] bucket);
+  function automatic tile_t tile_of(input bucket_index_t bucket);
     if (TILES > 1) begin
       return tile_t'(bucket >> TILE_ADDR_W);
     end
     return '0;
   endfunction
 
-  logic [TILES-1:0] ram_en;
-  logic [TILES-1:0] ram_we;
-  tile_addr_t [TILES-1:0] ram_addr;
-  logic [TILES-1:0][WIDTH-1:0] ram_wdata;
-  logic [TILES-1:0][WIDTH-1:0] ram_rdata;
+  function automatic logic [PAYLOAD_TILES-1:0] payload_tile_of(input bucket_index_t bucket);
+    return PAYLOAD_TILES'(1) << (bucket >> PAYLOAD_ADDR_W);
+  endfunction
 
-  logic init_valid_r;
-  logic [INIT_ADDR_W-1:0] init_addr_r;
-  logic init_hit;
-  logic [BUCKET_BITS-1:0] init_bucket;
+  // Valid and key tiles
+  logic          [        TILES-1:0]                     valid_en;
+  logic          [        TILES-1:0]                     valid_we;
+  way_mask_t     [        TILES-1:0]                     valid_wdata;
+  way_mask_t     [        TILES-1:0]                     valid_rdata;
+  logic          [        TILES-1:0]                     key_en;
+  logic          [        TILES-1:0]                     key_we;
+  logic          [        TILES-1:0][         KEY_W-1:0] key_wdata;
+  logic          [        TILES-1:0][         KEY_W-1:0] key_rdata;
+  tile_addr_t    [        TILES-1:0]                     tile_addr;
 
-  logic [BUCKET_BITS-1:0] read_bucket_r;
-  logic [BUCKET_BITS-1:0] sweep_bucket_r;
-  logic [WIDTH-1:0] read_word;
-  logic [WIDTH-1:0] sweep_word;
+  // Payload tiles
+  bucket_index_t                                         payload_bucket;
+  logic          [PAYLOAD_TILES-1:0]                     payload_hit;
+  logic          [PAYLOAD_TILES-1:0]                     payload_en;
+  logic          [PAYLOAD_TILES-1:0]                     payload_we;
+  logic          [PAYLOAD_TILES-1:0][PAYLOAD_ADDR_W-1:0] payload_addr;
+  logic          [PAYLOAD_TILES-1:0][     PAYLOAD_W-1:0] payload_wdata;
+  logic          [PAYLOAD_TILES-1:0][     PAYLOAD_W-1:0] payload_rdata;
 
-  // Tile ports. The sweep after reset reaches every tile, so its inputs are
-  // registered first to keep their fan-out off the slot's timing.
+  // Memory sweep after reset
+  logic                                                  init_valid_r;
+  logic          [  INIT_ADDR_W-1:0]                     init_addr_r;
+  logic                                                  init_hit;
+  bucket_index_t                                         init_bucket;
+
+  // Read words
+  bucket_index_t                                         read_bucket_r;
+  bucket_index_t                                         sweep_bucket_r;
+  logic          [        TILES-1:0]                     read_tile_r;
+  logic          [        TILES-1:0]                     sweep_tile_r;
+  logic          [PAYLOAD_TILES-1:0]                     payload_tile_r;
+  way_mask_t                                             read_valid_word;
+  logic          [        KEY_W-1:0]                     read_key_word;
+  logic          [    PAYLOAD_W-1:0]                     read_payload_word;
+  way_mask_t                                             sweep_valid_word;
+  logic          [        KEY_W-1:0]                     sweep_key_word;
+  logic                                                  read_written;
+  logic                                                  read_swept;
+  logic                                                  sweep_written;
+
+  // The memory sweep reaches every tile, so its inputs are registered first to
+  // keep their fan-out off the slot's timing. Only the valid bits are cleared,
+  // because keys and payloads of invalid ways are never used.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       init_valid_r <= 1'b0;
@@ -82,111 +128,188 @@ module tio_obb_bank
   assign init_hit = init_valid_r && (32'(init_addr_r) < BUCKETS);
   assign init_bucket = BUCKET_BITS'(init_addr_r);
 
+  // Valid and key tile ports. Keys are written by slots alone, so their write
+  // data needs no choice per tile.
   always_comb begin
     for (int tile = 0; tile < TILES; tile++) begin
-      ram_en[tile] = 1'b0;
-      ram_we[tile] = 1'b0;
-      ram_addr[tile] = tile_addr_t'(i_read_bucket);
-      ram_wdata[tile] = i_write_data;
+      valid_en[tile] = 1'b0;
+      valid_we[tile] = 1'b0;
+      valid_wdata[tile] = i_write_valid;
+      key_en[tile] = 1'b0;
+      key_we[tile] = 1'b0;
+      key_wdata[tile] = i_write_key;
+      tile_addr[tile] = tile_addr_t'(i_read_bucket);
       if (init_hit && tile_of(init_bucket) == tile_t'(tile)) begin
-        ram_en[tile] = 1'b1;
-        ram_we[tile] = 1'b1;
-        ram_addr[tile] = tile_addr_t'(init_bucket);
-        ram_wdata[tile] = '0;
+        valid_en[tile] = 1'b1;
+        valid_we[tile] = 1'b1;
+        valid_wdata[tile] = '0;
+        tile_addr[tile] = tile_addr_t'(init_bucket);
       end else if (i_write && tile_of(i_write_bucket) == tile_t'(tile)) begin
-        ram_en[tile]   = 1'b1;
-        ram_we[tile]   = 1'b1;
-        ram_addr[tile] = tile_addr_t'(i_write_bucket);
+        valid_en[tile]  = 1'b1;
+        valid_we[tile]  = 1'b1;
+        key_en[tile]    = 1'b1;
+        key_we[tile]    = 1'b1;
+        tile_addr[tile] = tile_addr_t'(i_write_bucket);
       end else if (i_sweep_write && tile_of(i_sweep_write_bucket) == tile_t'(tile)) begin
-        ram_en[tile] = 1'b1;
-        ram_we[tile] = 1'b1;
-        ram_addr[tile] = tile_addr_t'(i_sweep_write_bucket);
-        ram_wdata[tile] = i_sweep_write_data;
+        valid_en[tile] = 1'b1;
+        valid_we[tile] = 1'b1;
+        valid_wdata[tile] = i_sweep_write_valid;
+        tile_addr[tile] = tile_addr_t'(i_sweep_write_bucket);
       end else if (i_read && tile_of(i_read_bucket) == tile_t'(tile)) begin
-        ram_en[tile] = 1'b1;
+        valid_en[tile] = 1'b1;
+        key_en[tile]   = 1'b1;
       end else if (i_sweep_read && tile_of(i_sweep_read_bucket) == tile_t'(tile)) begin
-        ram_en[tile]   = 1'b1;
-        ram_addr[tile] = tile_addr_t'(i_sweep_read_bucket);
+        valid_en[tile]  = 1'b1;
+        key_en[tile]    = 1'b1;
+        tile_addr[tile] = tile_addr_t'(i_sweep_read_bucket);
       end
     end
   end
 
   tio_ram_1rw_tiles #(
     .DEPTH     (BUCKETS),
-    .WIDTH     (WIDTH),
+    .WIDTH     (NUM_WAYS),
     .TILE_DEPTH(TILE_DEPTH)
-  ) u_ram (
+  ) u_valid (
     .i_clk  (i_clk),
-    .i_en   (ram_en),
-    .i_we   (ram_we),
-    .i_addr (ram_addr),
-    .i_wdata(ram_wdata),
-    .o_rdata(ram_rdata)
+    .i_en   (valid_en),
+    .i_we   (valid_we),
+    .i_addr (tile_addr),
+    .i_wdata(valid_wdata),
+    .o_rdata(valid_rdata)
   );
 
-  // Read words
+  tio_ram_1rw_tiles #(
+    .DEPTH     (BUCKETS),
+    .WIDTH     (KEY_W),
+    .TILE_DEPTH(TILE_DEPTH)
+  ) u_keys (
+    .i_clk  (i_clk),
+    .i_en   (key_en),
+    .i_we   (key_we),
+    .i_addr (tile_addr),
+    .i_wdata(key_wdata),
+    .o_rdata(key_rdata)
+  );
+
+  // Payload port. Slots read in even cycles and write in odd ones, so one
+  // address serves every tile.
+  assign payload_bucket = i_write ? i_write_bucket : i_read_bucket;
+  assign payload_hit = payload_tile_of(payload_bucket);
+
+  for (genvar tile = 0; tile < PAYLOAD_TILES; tile++) begin : g_payload_tile
+    assign payload_en[tile] = (i_write || i_read) && payload_hit[tile];
+    assign payload_we[tile] = i_write;
+    assign payload_addr[tile] = payload_bucket[PAYLOAD_ADDR_W-1:0];
+    assign payload_wdata[tile] = i_write_payload;
+  end
+
+  tio_ram_1rw_tiles #(
+    .DEPTH     (BUCKETS),
+    .WIDTH     (PAYLOAD_W),
+    .TILE_DEPTH(PAYLOAD_TILE_DEPTH)
+  ) u_payload (
+    .i_clk  (i_clk),
+    .i_en   (payload_en),
+    .i_we   (payload_we),
+    .i_addr (payload_addr),
+    .i_wdata(payload_wdata),
+    .o_rdata(payload_rdata)
+  );
+
+  // Tile selects of the read words. They have no reset, because each is only
+  // used in the cycle after a read, which loads it.
   always_ff @(posedge i_clk) begin
     if (i_read) begin
-      read_bucket_r <= i_read_bucket;
+      read_bucket_r  <= i_read_bucket;
+      payload_tile_r <= payload_hit;
+      for (int tile = 0; tile < TILES; tile++) begin
+        read_tile_r[tile] <= tile_of(i_read_bucket) == tile_t'(tile);
+      end
     end
     if (i_sweep_read) begin
       sweep_bucket_r <= i_sweep_read_bucket;
-    end
-  end
-
-  assign read_word  = ram_rdata[tile_of(read_bucket_r)];
-  assign sweep_word = ram_rdata[tile_of(sweep_bucket_r)];
-
-  // Forwarding from the write of this cycle
-  always_comb begin
-    o_read_data = read_word;
-    if (i_write && i_write_bucket == read_bucket_r) begin
-      o_read_data = i_write_data;
-    end else if (i_sweep_write && i_sweep_write_bucket == read_bucket_r) begin
-      o_read_data = i_sweep_write_data;
+      for (int tile = 0; tile < TILES; tile++) begin
+        sweep_tile_r[tile] <= tile_of(i_sweep_read_bucket) == tile_t'(tile);
+      end
     end
   end
 
   always_comb begin
-    o_sweep_data = sweep_word;
-    if (i_write && i_write_bucket == sweep_bucket_r) begin
-      o_sweep_data = i_write_data;
-    end else if (i_sweep_write && i_sweep_write_bucket == sweep_bucket_r) begin
-      o_sweep_data = i_sweep_write_data;
+    read_valid_word = '0;
+    read_key_word = '0;
+    sweep_valid_word = '0;
+    sweep_key_word = '0;
+    for (int tile = 0; tile < TILES; tile++) begin
+      read_valid_word |= read_tile_r[tile] ? valid_rdata[tile] : '0;
+      read_key_word |= read_tile_r[tile] ? key_rdata[tile] : '0;
+      sweep_valid_word |= sweep_tile_r[tile] ? valid_rdata[tile] : '0;
+      sweep_key_word |= sweep_tile_r[tile] ? key_rdata[tile] : '0;
+    end
+    read_payload_word = '0;
+    for (int tile = 0; tile < PAYLOAD_TILES; tile++) begin
+      read_payload_word |= payload_tile_r[tile] ? payload_rdata[tile] : '0;
     end
   end
+
+  // Forwarding from the writes of this cycle. The sweep never reads the pair
+  // that its own previous step writes back, so the sweep takes only the slot's
+  // write.
+  assign read_written = i_write && i_write_bucket == read_bucket_r;
+  assign read_swept = i_sweep_write && i_sweep_write_bucket == read_bucket_r;
+  assign sweep_written = i_write && i_write_bucket == sweep_bucket_r;
+
+  always_comb begin
+    o_read_valid = read_valid_word;
+    o_read_key = read_key_word;
+    o_read_payload = read_payload_word;
+    if (read_written) begin
+      o_read_valid = i_write_valid;
+      o_read_key = i_write_key;
+      o_read_payload = i_write_payload;
+    end else if (read_swept) begin
+      o_read_valid = i_sweep_write_valid;
+    end
+  end
+
+  assign o_sweep_valid = sweep_written ? i_write_valid : sweep_valid_word;
+  assign o_sweep_key   = sweep_written ? i_write_key : sweep_key_word;
 
   // Assertions
-  tile_t read_tile;
-  tile_t write_tile;
-  tile_t sweep_read_tile;
-  tile_t sweep_write_tile;
+  logic sweep_read_r;
 
-  assign read_tile = tile_of(i_read_bucket);
-  assign write_tile = tile_of(i_write_bucket);
-  assign sweep_read_tile = tile_of(i_sweep_read_bucket);
-  assign sweep_write_tile = tile_of(i_sweep_write_bucket);
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      sweep_read_r <= 1'b0;
+    end else begin
+      sweep_read_r <= i_sweep_read;
+    end
+  end
+
+  for (genvar tile = 0; tile < TILES; tile++) begin : g_tile_checks
+    logic [4:0] access;
+
+    assign access = {
+      init_hit && tile_of(init_bucket) == tile_t'(tile),
+      i_write && tile_of(i_write_bucket) == tile_t'(tile),
+      i_sweep_write && tile_of(i_sweep_write_bucket) == tile_t'(tile),
+      i_read && tile_of(i_read_bucket) == tile_t'(tile),
+      i_sweep_read && tile_of(i_sweep_read_bucket) == tile_t'(tile)
+    };
+
+    a_one_access_per_tile :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(access));
+  end
 
   a_no_access_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_init_valid || init_valid_r |-> !(i_read || i_write || i_sweep_read || i_sweep_write));
-  a_read_write_tiles :
+  a_payload_read_or_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_read && i_write));
+  a_one_forward :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(read_written && read_swept));
+  a_sweep_not_on_own_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_read && i_write |-> read_tile != write_tile);
-  a_sweep_read_not_on_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sweep_read && i_read |-> sweep_read_tile != read_tile);
-  a_sweep_read_not_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sweep_read && i_write |-> sweep_read_tile != write_tile);
-  a_sweep_read_not_on_sweep_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sweep_read && i_sweep_write |-> sweep_read_tile != sweep_write_tile);
-  a_sweep_write_not_on_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sweep_write && i_read |-> sweep_write_tile != read_tile);
-  a_sweep_write_not_on_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_sweep_write && i_write |-> sweep_write_tile != write_tile);
+    sweep_read_r && i_sweep_write |-> i_sweep_write_bucket != sweep_bucket_r);
 
 endmodule

@@ -3,7 +3,8 @@
 // compares the sixteen tags in S+1, decides and builds the new buckets in
 // S+2, and writes them back with its level operation in S+3. A CLEAR only
 // steps the instrument's epoch and enters it on the clear list, and a sweep
-// frees the dead ways afterwards in tiles that the slots leave idle.
+// clears the valid bits of dead ways afterwards in tiles that the slots leave
+// idle.
 module tio_obb_orders
   import tio_obb_pkg::*;
 #(
@@ -78,7 +79,24 @@ module tio_obb_orders
 
   typedef way_t [NUM_WAYS-1:0] bucket_t;
 
-  localparam int unsigned BUCKET_WORD_W = $bits(bucket_t);
+  // A bank stores the valid bits, the keys and the payloads of a bucket apart
+  typedef struct packed {
+    instr_t instr;
+    epoch_t epoch;
+  } way_key_t;
+
+  typedef struct packed {
+    tag_t   tag;
+    side_e  side;
+    price_t price;
+    qty_t   qty;
+  } way_payload_t;
+
+  typedef way_key_t [NUM_WAYS-1:0] bucket_key_t;
+  typedef way_payload_t [NUM_WAYS-1:0] bucket_payload_t;
+
+  localparam int unsigned KEY_W = $bits(bucket_key_t);
+  localparam int unsigned PAYLOAD_W = $bits(bucket_payload_t);
 
   // Hash
   function automatic logic [31:0] round_function(input logic [31:0] value);
@@ -94,7 +112,7 @@ module tio_obb_orders
     right = id[31:0];
     for (int round = 0; round < MIX_ROUNDS; round++) begin
       next_right = left ^ round_function(right) ^
-          ((bank == 0) ? MIX_KEYS_BANK0[round] : MIX_KEYS_BANK1[round]);
+        ((bank == 0) ? MIX_KEYS_BANK0[round] : MIX_KEYS_BANK1[round]);
       left = right;
       right = next_right;
     end
@@ -130,116 +148,121 @@ module tio_obb_orders
   endfunction
 
   // Slot kinds
-  logic                                   slot_reads_banks;
-  logic                                   slot_reads_epoch;
+  logic                                     slot_reads_banks;
+  logic                                     slot_reads_epoch;
 
   // Stage S+1
-  logic                                   s1_valid_r;
-  slot_t                                  s1_slot_r;
-  logic                                   s1_banks_r;
-  bucket_index_t                          s1_bucket_r          [NUM_BANKS];
-  tag_t                                   s1_tag_r             [NUM_BANKS];
-  epoch_addr_t                            s1_epoch_addr_r;
+  logic                                     s1_valid_r;
+  slot_t                                    s1_slot_r;
+  logic                                     s1_banks_r;
+  bucket_index_t                            s1_bucket_r          [NUM_BANKS];
+  tag_t                                     s1_tag_r             [NUM_BANKS];
+  epoch_addr_t                              s1_epoch_addr_r;
 
   // Stage S+2
-  logic                                   s2_valid_r;
-  slot_t                                  s2_slot_r;
-  logic                                   s2_banks_r;
-  bucket_index_t                          s2_bucket_r          [NUM_BANKS];
-  tag_t                                   s2_tag_r             [NUM_BANKS];
-  epoch_addr_t                            s2_epoch_addr_r;
-  epoch_word_t                            s2_epoch_word_r;
-  epoch_t                                 s2_epoch_r;
-  way_mask_t                              s2_live_r            [NUM_BANKS];
-  way_mask_t                              s2_match_any_r       [NUM_BANKS];
-  way_mask_t                              s2_match_instr_r     [NUM_BANKS];
-  way_mask_t                              s2_place_r           [NUM_BANKS];
-  logic                                   s2_table_full_r;
+  logic                                     s2_valid_r;
+  slot_t                                    s2_slot_r;
+  logic                                     s2_banks_r;
+  bucket_index_t                            s2_bucket_r          [NUM_BANKS];
+  tag_t                                     s2_tag_r             [NUM_BANKS];
+  epoch_addr_t                              s2_epoch_addr_r;
+  epoch_word_t                              s2_epoch_word_r;
+  epoch_t                                   s2_epoch_r;
+  way_mask_t                                s2_live_r            [NUM_BANKS];
+  way_mask_t                                s2_match_any_r       [NUM_BANKS];
+  way_mask_t                                s2_match_instr_r     [NUM_BANKS];
+  way_mask_t                                s2_place_r           [NUM_BANKS];
+  logic                                     s2_table_full_r;
 
   // Bucket words. The register holds the read word from S+1 to S+2 and the
   // new word from S+2 to the write in S+3, which the two-cycle slot spacing
   // allows.
-  bucket_t                                bucket_r             [NUM_BANKS];
-  bucket_t                                bucket_nxt           [NUM_BANKS];
-  logic                                   write_r              [NUM_BANKS];
-  logic                                   write_nxt            [NUM_BANKS];
-  bucket_index_t                          write_bucket_r       [NUM_BANKS];
+  bucket_t                                  bucket_r             [NUM_BANKS];
+  bucket_t                                  bucket_nxt           [NUM_BANKS];
+  logic                                     write_r              [NUM_BANKS];
+  logic                                     write_nxt            [NUM_BANKS];
+  bucket_index_t                            write_bucket_r       [NUM_BANKS];
 
   // Bank ports
-  bucket_index_t                          slot_bucket          [NUM_BANKS];
-  tag_t                                   slot_tag             [NUM_BANKS];
-  logic          [     BUCKET_WORD_W-1:0] read_data            [NUM_BANKS];
-  logic          [     BUCKET_WORD_W-1:0] sweep_data           [NUM_BANKS];
-  bucket_t                                read_bucket          [NUM_BANKS];
-  bucket_t                                sweep_bucket         [NUM_BANKS];
+  bucket_index_t                            slot_bucket          [NUM_BANKS];
+  tag_t                                     slot_tag             [NUM_BANKS];
+  way_mask_t                                read_valid           [NUM_BANKS];
+  bucket_key_t                              read_key             [NUM_BANKS];
+  bucket_payload_t                          read_payload         [NUM_BANKS];
+  bucket_t                                  read_bucket          [NUM_BANKS];
+  way_mask_t                                sweep_valid          [NUM_BANKS];
+  bucket_key_t                              sweep_key            [NUM_BANKS];
+  way_mask_t                                write_valid          [NUM_BANKS];
+  bucket_key_t                              write_key            [NUM_BANKS];
+  bucket_payload_t                          write_payload        [NUM_BANKS];
 
   // Epoch table
-  logic                                   epoch_ram_en;
-  logic                                   epoch_ram_we;
-  epoch_addr_t                            epoch_ram_addr;
-  epoch_word_t                            epoch_ram_wdata;
-  epoch_word_t                            epoch_ram_rdata;
-  epoch_word_t                            epoch_word;
-  logic                                   epoch_write_r;
-  epoch_addr_t                            epoch_write_addr_r;
-  epoch_word_t                            epoch_write_data_r;
-  logic                                   epoch_write_nxt;
-  epoch_word_t                            epoch_write_data_nxt;
-  logic                                   epoch_init_hit;
+  logic                                     epoch_ram_en;
+  logic                                     epoch_ram_we;
+  epoch_addr_t                              epoch_ram_addr;
+  epoch_word_t                              epoch_ram_wdata;
+  epoch_word_t                              epoch_ram_rdata;
+  epoch_word_t                              epoch_word;
+  logic                                     epoch_write_r;
+  epoch_addr_t                              epoch_write_addr_r;
+  epoch_word_t                              epoch_write_data_r;
+  logic                                     epoch_write_nxt;
+  epoch_word_t                              epoch_write_data_nxt;
+  logic                                     epoch_init_hit;
 
   // Clear list
-  logic                                   s1_own_epoch;
-  epoch_t                                 epoch_now;
-  entry_mask_t                            entry_valid;
-  entry_instr_t                           entry_instr;
-  entry_stale_t                           entry_stale;
-  way_mask_t                              read_live            [NUM_BANKS];
-  way_mask_t                              sweep_live           [NUM_BANKS];
-  logic                                   clear_busy;
-  logic                                   clear_update;
-  logic                                   sweep_active;
-  bucket_index_t                          sweep_position;
+  logic                                     s1_own_epoch;
+  epoch_t                                   epoch_now;
+  entry_mask_t                              entry_valid;
+  entry_instr_t                             entry_instr;
+  entry_stale_t                             entry_stale;
+  way_mask_t                                read_live            [NUM_BANKS];
+  way_mask_t                                sweep_live           [NUM_BANKS];
+  logic                                     clear_busy;
+  logic                                     clear_update;
+  logic                                     sweep_active;
+  bucket_index_t                            sweep_position;
 
   // Sweep
-  tile_t                                  sweep_tile;
-  tile_t                                  slot_tile            [NUM_BANKS];
-  logic                                   sweep_step;
-  logic                                   sweep_step_r;
-  bucket_index_t                          sweep_pair_r;
-  bucket_t                                sweep_clean_r        [NUM_BANKS];
-  logic                                   sweep_dirty_r        [NUM_BANKS];
-  bucket_index_t                          sweep_write_pair_r;
-  logic                                   sweep_pending_r;
-  logic                                   sweep_write_r        [NUM_BANKS];
+  tile_t                                    sweep_tile;
+  tile_t                                    slot_tile            [NUM_BANKS];
+  logic                                     sweep_step;
+  logic                                     sweep_step_r;
+  bucket_index_t                            sweep_pair_r;
+  way_mask_t                                sweep_clean_r        [NUM_BANKS];
+  logic                                     sweep_dirty_r        [NUM_BANKS];
+  bucket_index_t                            sweep_write_pair_r;
+  logic                                     sweep_pending_r;
+  logic                                     sweep_write_r        [NUM_BANKS];
 
   // Decision in S+2
-  way_mask_t                              read_match_any       [NUM_BANKS];
-  way_mask_t                              read_match_instr     [NUM_BANKS];
-  way_mask_t                              read_first_free      [NUM_BANKS];
-  way_count_t                             read_live_count      [NUM_BANKS];
-  logic                                   read_insert_bank;
-  logic                                   found;
-  logic                                   found_any;
-  way_t                                   found_entry;
-  way_t                                   found_any_entry;
-  op_t                                    op_nxt;
-  logic          [NUM_ORDER_COUNTERS-1:0] count_nxt;
-  order_info_t                            order_info_nxt;
+  way_mask_t                                read_match_any       [NUM_BANKS];
+  way_mask_t                                read_match_instr     [NUM_BANKS];
+  way_mask_t                                read_first_free      [NUM_BANKS];
+  way_count_t                               read_live_count      [NUM_BANKS];
+  logic                                     read_insert_bank;
+  logic                                     found;
+  logic                                     found_any;
+  way_t                                     found_entry;
+  way_t                                     found_any_entry;
+  op_t                                      op_nxt;
+  logic            [NUM_ORDER_COUNTERS-1:0] count_nxt;
+  order_info_t                              order_info_nxt;
 
   // Modify result for the MOVE slot
-  logic                                   move_found_r;
-  side_e                                  move_side_r;
-  logic                                   move_price_r;
-  logic                                   move_found_nxt;
-  side_e                                  move_side_nxt;
-  logic                                   move_price_nxt;
+  logic                                     move_found_r;
+  side_e                                    move_side_r;
+  logic                                     move_price_r;
+  logic                                     move_found_nxt;
+  side_e                                    move_side_nxt;
+  logic                                     move_price_nxt;
 
   // Outputs in S+3
-  logic                                   op_valid_r;
-  op_t                                    op_r;
-  logic          [NUM_ORDER_COUNTERS-1:0] count_r;
-  logic                                   order_done_r;
-  order_info_t                            order_info_r;
+  logic                                     op_valid_r;
+  op_t                                      op_r;
+  logic            [NUM_ORDER_COUNTERS-1:0] count_r;
+  logic                                     order_done_r;
+  order_info_t                              order_info_r;
 
   function automatic way_mask_t way_valid(input bucket_t bucket);
     way_mask_t mask;
@@ -307,7 +330,8 @@ module tio_obb_orders
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_bank
     tio_obb_bank #(
       .BUCKETS   (BUCKETS),
-      .WIDTH     (BUCKET_WORD_W),
+      .KEY_W     (KEY_W),
+      .PAYLOAD_W (PAYLOAD_W),
       .INIT_DEPTH(INIT_DEPTH)
     ) u_bank (
       .i_clk               (i_clk),
@@ -316,20 +340,47 @@ module tio_obb_orders
       .i_init_addr         (i_init_addr),
       .i_read              (slot_reads_banks),
       .i_read_bucket       (slot_bucket[bank]),
-      .o_read_data         (read_data[bank]),
+      .o_read_valid        (read_valid[bank]),
+      .o_read_key          (read_key[bank]),
+      .o_read_payload      (read_payload[bank]),
       .i_write             (write_r[bank]),
       .i_write_bucket      (write_bucket_r[bank]),
-      .i_write_data        (bucket_r[bank]),
+      .i_write_valid       (write_valid[bank]),
+      .i_write_key         (write_key[bank]),
+      .i_write_payload     (write_payload[bank]),
       .i_sweep_read        (sweep_step),
       .i_sweep_read_bucket (sweep_position),
-      .o_sweep_data        (sweep_data[bank]),
+      .o_sweep_valid       (sweep_valid[bank]),
+      .o_sweep_key         (sweep_key[bank]),
       .i_sweep_write       (sweep_write_r[bank]),
       .i_sweep_write_bucket(sweep_write_pair_r),
-      .i_sweep_write_data  (sweep_clean_r[bank])
+      .i_sweep_write_valid (sweep_clean_r[bank])
     );
 
-    assign read_bucket[bank]  = bucket_t'(read_data[bank]);
-    assign sweep_bucket[bank] = bucket_t'(sweep_data[bank]);
+    always_comb begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        read_bucket[bank][way] = '{
+          tag: read_payload[bank][way].tag,
+          instr: read_key[bank][way].instr,
+          side: read_payload[bank][way].side,
+          price: read_payload[bank][way].price,
+          qty: read_payload[bank][way].qty,
+          epoch: read_key[bank][way].epoch,
+          valid: read_valid[bank][way]
+        };
+        write_valid[bank][way] = bucket_r[bank][way].valid;
+        write_key[bank][way] = '{
+          instr: bucket_r[bank][way].instr,
+          epoch: bucket_r[bank][way].epoch
+        };
+        write_payload[bank][way] = '{
+          tag: bucket_r[bank][way].tag,
+          side: bucket_r[bank][way].side,
+          price: bucket_r[bank][way].price,
+          qty: bucket_r[bank][way].qty
+        };
+      end
+    end
   end
 
   // Epoch table
@@ -387,9 +438,9 @@ module tio_obb_orders
         ) && !(s1_own_epoch && read_bucket[bank][way].instr == s1_slot_r.instr &&
                read_bucket[bank][way].epoch != epoch_now);
         sweep_live[bank][way] = way_live(
-          sweep_bucket[bank][way].valid,
-          sweep_bucket[bank][way].instr,
-          sweep_bucket[bank][way].epoch,
+          sweep_valid[bank][way],
+          sweep_key[bank][way].instr,
+          sweep_key[bank][way].epoch,
           entry_valid,
           entry_instr,
           entry_stale
@@ -602,7 +653,7 @@ module tio_obb_orders
     // New buckets, with every dead way freed on the way back
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       write_nxt[bank] = s2_banks_r && s2_slot_r.kind != SLOT_MAINT &&
-          (|(way_valid(bucket_r[bank]) & ~s2_live_r[bank]));
+        (|(way_valid(bucket_r[bank]) & ~s2_live_r[bank]));
       for (int way = 0; way < NUM_WAYS; way++) begin
         bucket_nxt[bank][way] = bucket_r[bank][way];
         bucket_nxt[bank][way].valid = s2_live_r[bank][way];
@@ -616,13 +667,13 @@ module tio_obb_orders
         end
         if (s2_place_r[bank][way] && place_way) begin
           bucket_nxt[bank][way] = '{
-              tag: s2_tag_r[bank],
-              instr: s2_slot_r.instr,
-              side: s2_slot_r.side,
-              price: s2_slot_r.price,
-              qty: s2_slot_r.qty,
-              epoch: s2_epoch_r,
-              valid: 1'b1
+            tag: s2_tag_r[bank],
+            instr: s2_slot_r.instr,
+            side: s2_slot_r.side,
+            price: s2_slot_r.price,
+            qty: s2_slot_r.qty,
+            epoch: s2_epoch_r,
+            valid: 1'b1
           };
           write_nxt[bank] = 1'b1;
         end
@@ -712,7 +763,7 @@ module tio_obb_orders
     .o_sweep_req   (o_sweep_req)
   );
 
-  // Sweep: clean in S+1, write back in S+3
+  // Sweep: clean in S+1, write the valid bits back in S+3
   always_ff @(posedge i_clk) begin
     if (sweep_step) begin
       sweep_pair_r <= sweep_position;
@@ -720,16 +771,8 @@ module tio_obb_orders
     if (sweep_step_r) begin
       sweep_write_pair_r <= sweep_pair_r;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        sweep_dirty_r[bank] <= 1'b0;
-        for (int way = 0; way < NUM_WAYS; way++) begin
-          sweep_clean_r[bank][way] <= sweep_bucket[bank][way];
-          if (!sweep_live[bank][way]) begin
-            sweep_clean_r[bank][way].valid <= 1'b0;
-            if (sweep_bucket[bank][way].valid) begin
-              sweep_dirty_r[bank] <= 1'b1;
-            end
-          end
-        end
+        sweep_clean_r[bank] <= sweep_live[bank];
+        sweep_dirty_r[bank] <= |(sweep_valid[bank] & ~sweep_live[bank]);
       end
     end
   end
@@ -772,7 +815,7 @@ module tio_obb_orders
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_valid |-> ##OP_OFFSET o_op_valid);
   a_op_only_after_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> $past(
-      i_slot_valid, OP_OFFSET
+    i_slot_valid, OP_OFFSET
   ));
   a_no_slot_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_valid |-> !i_slot_valid);
