@@ -204,6 +204,9 @@ class Boundaries:
             elif set(connections) == {"A", "Y"}:
                 # Buffers and inverters between units are part of the wire
                 self.buffers[connections["Y"][0]] = connections["A"][0]
+            elif cell.startswith("TIE") and len(connections) == 1 and set(connections) <= {"H", "L"}:
+                for net in connections.get("H", connections.get("L")):
+                    self.drivers[net] = ("const",)
             else:
                 raise BudgetError(f"top-level cell {name} ({cell}) is neither a unit nor a buffer")
 
@@ -300,7 +303,8 @@ def synthesize(args, folder):
                SYNTH_TOP=args.top, SYNTH_FILELIST=args.filelist, SYNTH_STD_LIBS=args.std_libs,
                SYNTH_MACRO_LIBS=args.macro_libs, SYNTH_SDC=args.analysis_sdc, SYNTH_RESET=args.reset,
                SYNTH_DONT_USE=args.dont_use, SYNTH_THREADS=str(args.jobs),
-               SYNTH_KEEP=" ".join(args.units), SYNTH_KEEP_IN_PLACE="1", SYNTH_WORDS="0")
+               SYNTH_KEEP=" ".join(args.units), SYNTH_KEEP_IN_PLACE="1", SYNTH_WORDS="0",
+               SYNTH_PARAMETERS=" ".join(args.parameters))
     env.pop("PORT_BUDGETS", None)
     run_gatesyn(["gatesyn", "tools/synth.tcl", folder], os.path.join(folder, "synth.log"), env)
     return os.path.join(folder, args.top + ".v")
@@ -601,6 +605,7 @@ def main():
     parser.add_argument("--reset", default="i_rst_n")
     parser.add_argument("--clock", default="i_clk")
     parser.add_argument("--jobs", type=int, default=3)
+    parser.add_argument("--parameters", nargs="*", default=[], help="NAME=VALUE for the top, where it has NAME")
     args = parser.parse_args()
 
     folder = os.path.abspath(args.build)

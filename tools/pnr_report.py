@@ -149,14 +149,14 @@ def budget_results(folder):
     return problems
 
 
-def gate_results(path):
+def gate_results(path, runs=GATE_RUNS):
     """Problems of the netlist runs in simulation."""
     if not os.path.isfile(path):
         return ["no results of the netlist runs"]
     with open(path, encoding="utf-8") as handle:
         results = dict(line.split() for line in handle if len(line.split()) == 2)
     problems = []
-    for name in GATE_RUNS:
+    for name in runs:
         print(f"{name:<24}{results.get(name, 'not run')}")
         if results.get(name) != "PASS":
             problems.append(f"{name} {results.get(name, 'not run')}")
@@ -169,7 +169,13 @@ def main():
     parser.add_argument("--units", nargs="+", required=True)
     parser.add_argument("--gate-results", required=True)
     parser.add_argument("--budgets", required=True, help="folder of the port budgets")
+    parser.add_argument("--gate-runs", nargs="+", default=list(GATE_RUNS))
+    parser.add_argument("--title", default="", help="block name for the headings")
     args = parser.parse_args()
+
+    if args.title:
+        print(f"Layout of {args.title}")
+        print()
 
     print("Port budgets")
     budget_problems = budget_results(args.budgets)
@@ -178,7 +184,7 @@ def main():
     print()
 
     print("Whole-block netlist in simulation")
-    gate_problems = gate_results(args.gate_results)
+    gate_problems = gate_results(args.gate_results, args.gate_runs)
     for problem in gate_problems:
         print(f"    {problem}")
     print()

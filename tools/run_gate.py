@@ -9,6 +9,7 @@ the PDK's Verilog models without timing.
 import argparse
 import glob
 import os
+import re
 import sys
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
@@ -20,13 +21,30 @@ def is_package(path):
         return any(line.lstrip().startswith("package ") for line in handle)
 
 
-def write_list(path, testbench_list, rtl_list, netlist, cell_models, extra):
+def set_values(source, target, assignments):
+    """Copy of a testbench package with some of its localparam values replaced."""
+    with open(source, encoding="utf-8") as handle:
+        text = handle.read()
+    for assignment in assignments:
+        name, _, value = assignment.partition("=")
+        pattern = re.compile(rf"^(\s*localparam\s+(?:\w+\s+)*{re.escape(name)}\s*=\s*)[^;]+;", re.M)
+        text, count = pattern.subn(lambda match, value=value: f"{match.group(1)}{value};", text)
+        if count != 1:
+            raise run_tests.ListError(f"{source} sets {name} {count} times, not once")
+    with open(target, "w", encoding="utf-8") as handle:
+        handle.write(text)
+
+
+def write_list(path, testbench_list, rtl_list, netlist, cell_models, extra, replaced=None, dropped=()):
     rtl = set(run_tests.expand_filelist(rtl_list))
+    replaced = replaced or {}
     words = []
     for word in run_tests.expand_filelist(testbench_list):
         if word in rtl and word.endswith(".sv") and not is_package(word):
             continue
-        words.append(word)
+        if os.path.basename(word) in dropped:
+            continue
+        words.append(replaced.get(word, word))
     words += [netlist] + cell_models + extra
     with open(path, "w", encoding="utf-8") as handle:
         handle.write("\n".join(words) + "\n")
@@ -57,6 +75,11 @@ def main():
     parser.add_argument("--models-list", default="rtl/ram/models.f")
     parser.add_argument("--build", default="build/gate")
     parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--tb-package", help="testbench package whose sizes follow the netlist")
+    parser.add_argument("--tb-values", nargs="*", default=[], help="NAME=VALUE of localparams in --tb-package")
+    parser.add_argument("--tb-drop", nargs="*", default=[],
+                        help="testbench files that reach into the RTL and are left out")
+    parser.add_argument("--tb-extra", nargs="*", default=[], help="files added to the test's list")
     args = parser.parse_args()
 
     results_path = os.path.join(args.build, "results.txt")
@@ -69,8 +92,14 @@ def main():
         if not cell_models:
             raise run_tests.ListError(f"no cell models match {args.cell_models}")
         os.makedirs(args.build, exist_ok=True)
+        replaced = {}
+        if args.tb_package:
+            copy = os.path.join(args.build, os.path.basename(args.tb_package))
+            set_values(args.tb_package, copy, args.tb_values)
+            replaced[args.tb_package] = copy
         test_list = os.path.join(args.build, "test.f")
-        write_list(test_list, args.tb_list, args.rtl_list, args.netlist, cell_models, [])
+        write_list(test_list, args.tb_list, args.rtl_list, args.netlist, cell_models, args.tb_extra,
+                   replaced, set(args.tb_drop))
 
         # The reset check needs the packages, the macro models and its own top
         reset_list = os.path.join(args.build, "reset.f")

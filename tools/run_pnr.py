@@ -8,6 +8,7 @@ which tools/pnr_report.py reads.
 
 import argparse
 import os
+import re
 import shlex
 import shutil
 import signal
@@ -33,6 +34,22 @@ def run_logged(command, log_path, timeout, cwd=None, env=None):
             os.killpg(process.pid, signal.SIGKILL)
             process.wait()
             return None
+
+
+def declared_parameters(filelist, module):
+    """Names of the parameters in the header of a module of the file list."""
+    with open(filelist, encoding="utf-8") as handle:
+        paths = [line.split("//")[0].strip() for line in handle]
+    for path in paths:
+        if not path or path.startswith(("-", "+", "#")) or not os.path.isfile(path):
+            continue
+        with open(path, encoding="utf-8") as handle:
+            text = handle.read()
+        found = re.search(rf"^\s*module\s+{re.escape(module)}\b", text, re.M)
+        if found:
+            header = text[found.end():text.find(");", found.end())]
+            return set(re.findall(r"parameter\s+(?:\w+\s+)*([A-Z_][A-Z0-9_]*)\s*=", header))
+    raise StepError(f"no file of {filelist} declares module {module}")
 
 
 class Unit:
@@ -71,7 +88,7 @@ class Unit:
                    SYNTH_MACRO_LIBS=args.macro_libs, SYNTH_SDC=args.synth_sdc, SYNTH_RESET=args.reset,
                    SYNTH_DONT_USE=args.dont_use, SYNTH_THREADS=str(args.cores),
                    SYNTH_STAGES=os.path.join(self.inputs, "stages"), SYNTH_KEEP="", SYNTH_WORDS="0",
-                   PORT_BUDGETS=self.budgets)
+                   PORT_BUDGETS=self.budgets, SYNTH_PARAMETERS=" ".join(args.parameters))
         self.step("synth", ["gatesyn", "tools/synth.tcl", self.synth], args.synth_timeout, env=env)
         netlist = os.path.join(self.synth, self.name + ".v")
         if not os.path.isfile(netlist):
@@ -82,6 +99,10 @@ class Unit:
                    "--findings", os.path.join(self.inputs, "ref.found")]
         for lib in args.macro_libs.split():
             command += ["--lib", lib]
+        declared = declared_parameters(args.filelist, self.name)
+        for assignment in args.parameters:
+            if assignment.split("=")[0] in declared:
+                command += ["-G", assignment]
         command += ["-f", args.filelist]
         self.step("reference", command, args.synth_timeout)
         return netlist
@@ -159,6 +180,8 @@ def main():
     parser.add_argument("--synth-timeout", type=int, default=1800)
     parser.add_argument("--layout-timeout", type=int, default=5400)
     parser.add_argument("--eqcheck-wall", type=int, default=3600)
+    parser.add_argument("--parameters", nargs="*", default=[],
+                        help="NAME=VALUE for every unit that has the parameter NAME")
     args = parser.parse_args()
 
     for tool in ("gatesyn", "laypnr", "eqcheck", "make"):

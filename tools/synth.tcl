@@ -5,7 +5,8 @@
 # SYNTH_RESET, SYNTH_DONT_USE and SYNTH_THREADS, and optionally SYNTH_KEEP
 # (modules kept apart), SYNTH_KEEP_IN_PLACE (1 to keep their ports as
 # written, each built in its place), SYNTH_STAGES (a folder for the
-# equivalence check's hints) and SYNTH_WORDS (1 for the word-level dump).
+# equivalence check's hints), SYNTH_WORDS (1 for the word-level dump) and
+# SYNTH_PARAMETERS (NAME=VALUE words, of which the top takes those it has).
 # PORT_BUDGETS, read by the constraints, names a file outside syn/.
 
 proc setting {name} {
@@ -68,7 +69,42 @@ if {$keep ne "" && [optional SYNTH_KEEP_IN_PLACE] eq "1"} {
 set_design_rules -same_polarity
 set_reset_inputs [setting SYNTH_RESET]
 
-read_rtl -top $top {*}[read_file_list [setting SYNTH_FILELIST]]
+set sources [read_file_list [setting SYNTH_FILELIST]]
+
+# gatesyn refuses a parameter that the top does not have, so each unit
+# takes only its own from the one list
+proc top_parameters {top sources} {
+  foreach path $sources {
+    if {![file isfile $path]} {
+      continue
+    }
+    set channel [open $path r]
+    set text [read $channel]
+    close $channel
+    if {[regexp -indices -line "^\\s*module\\s+$top\\M" $text found]} {
+      set start [lindex $found 1]
+      set header [string range $text $start [string first ");" $text $start]]
+      return [regexp -all -inline {parameter\s+(?:\w+\s+)*([A-Z_][A-Z0-9_]*)\s*=} $header]
+    }
+  }
+  error "synth.tcl: no source declares module $top"
+}
+
+set parameters {}
+set wanted [optional SYNTH_PARAMETERS]
+if {$wanted ne ""} {
+  set declared {}
+  foreach {match name} [top_parameters $top $sources] {
+    lappend declared $name
+  }
+  foreach assignment $wanted {
+    if {[lindex [split $assignment =] 0] in $declared} {
+      lappend parameters -parameter $assignment
+    }
+  }
+}
+
+read_rtl -top $top {*}$parameters {*}$sources
 # The constraints may read only below the folders they are allowed
 set sdc_options {}
 set budgets [optional PORT_BUDGETS]

@@ -14,9 +14,10 @@ TEST_RUN = python3 tools/run_tests.py --build $(BUILD)/test -j $(NPROC) \
   $(if $(TESTS),--only $(TESTS))
 
 # Synthesis and its summary: top, file list, constraints, kept modules,
-# folder, then the summary's multiplier target (-1 for none) and cell limit
+# folder and parameters, then the summary's multiplier target (-1 for none)
+# and cell limit
 synth_run = mkdir -p $(5) && \
-  SYNTH_TOP='$(1)' SYNTH_FILELIST='$(2)' \
+  SYNTH_TOP='$(1)' SYNTH_FILELIST='$(2)' SYNTH_PARAMETERS='$(6)' \
   SYNTH_STD_LIBS='$(SYNTH_STD_LIBS)' SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' \
   SYNTH_SDC='$(3)' SYNTH_KEEP='$(4)' SYNTH_RESET='$(SYNTH_RESET)' SYNTH_WORDS=1 \
   SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(NPROC)' \
@@ -69,3 +70,35 @@ GATE_CELL_MODELS = $(ASAP7_DIR)/verilog/stdcell/asap7sc7p5t_*_RVT_TT_*.v \
   $(ASAP7_DIR)/verilog/stdcell/empty.v
 GATE_RUN = python3 tools/run_gate.py --netlist $(SYNTH_DIR)/$(SYNTH_TOP).v \
   --cell-models '$(GATE_CELL_MODELS)' --build $(BUILD)/gate
+
+# The builder's layout at reduced sizes: its netlist in Poppy, port budgets,
+# then gatesyn, laypnr and eqcheck of each unit as above
+OBB_PNR_DIR       = $(BUILD)/pnr_obb
+OBB_PNR_LIST      = $(OBB_PNR_DIR)/$(OBB_PNR_TOP).f
+OBB_PNR_SYNTH_DIR = $(OBB_PNR_DIR)/synth
+OBB_BUDGET_DIR    = $(OBB_PNR_DIR)/budgets
+OBB_GATE_DIR      = $(OBB_PNR_DIR)/gate
+OBB_TB_SIZES      = $(addprefix TB_,$(filter INSTRUMENTS=% BUCKETS=%,$(OBB_PNR_PARAMETERS)))
+
+OBB_PNR_SYNTH_RUN = $(call synth_run,$(OBB_PNR_TOP),$(OBB_PNR_LIST),$(OBB_SYNTH_SDC),$(OBB_SYNTH_KEEP),$(OBB_PNR_SYNTH_DIR),$(OBB_PNR_PARAMETERS))
+OBB_GATE_RUN = python3 tools/run_gate.py --netlist $(OBB_PNR_SYNTH_DIR)/$(OBB_PNR_TOP).v \
+  --cell-models '$(GATE_CELL_MODELS)' --build $(OBB_GATE_DIR) \
+  --rtl-list rtl/tio_obb.f --tb-list dv/obb/tb/tb_obb.f --test smoke --seed 1 \
+  --tb-package dv/obb/tb/tio_obb_tb_pkg.sv --tb-values $(OBB_TB_SIZES) \
+  --tb-drop obb_cover_bind.sv --tb-extra dv/gate/tio_obb_netlist.sv \
+  --reset-tb dv/gate/tb_gate_reset_obb.sv --reset-top tb_gate_reset_obb
+OBB_BUDGET_RUN = python3 tools/budgets.py --build $(OBB_BUDGET_DIR) --top $(OBB_PNR_TOP) \
+  --units $(OBB_PNR_UNITS) --filelist $(OBB_PNR_LIST) \
+  --sdc $(OBB_PNR_SDC) --analysis-sdc $(OBB_PNR_BUDGET_SDC) \
+  --std-libs '$(SYNTH_STD_LIBS)' --macro-libs '$(SYNTH_MACRO_LIBS)' \
+  --dont-use '$(SYNTH_DONT_USE)' --reset $(SYNTH_RESET) --jobs $(NPROC) \
+  --parameters $(OBB_PNR_PARAMETERS)
+OBB_PNR_RUN = python3 tools/run_pnr.py --build $(OBB_PNR_DIR) --units $(OBB_PNR_UNITS) \
+  --filelist rtl/tio_obb.f --config $(OBB_PNR_CONFIG) --synth-sdc $(OBB_SYNTH_SDC) \
+  --budgets $(OBB_BUDGET_DIR) \
+  --std-libs '$(SYNTH_STD_LIBS)' --macro-libs '$(SYNTH_MACRO_LIBS)' \
+  --dont-use '$(SYNTH_DONT_USE)' --reset $(SYNTH_RESET) \
+  --flow-home $(FLOW_HOME) --cores $(PNR_CORES) --parameters $(OBB_PNR_PARAMETERS)
+OBB_PNR_REPORT = python3 tools/pnr_report.py --title tio_obb --build $(OBB_PNR_DIR) --units $(OBB_PNR_UNITS) \
+  --gate-results $(OBB_GATE_DIR)/results.txt --budgets $(OBB_BUDGET_DIR) \
+  | tee $(OBB_PNR_DIR)/summary.txt; exit $${PIPESTATUS[0]}
