@@ -17,7 +17,10 @@
 #   make budgets    port budgets of the units and their check
 #   make pnr        release flow: the whole block's netlist in simulation,
 #                   port budgets, then synthesis, layout and equivalence
-#                   check of each unit (PNR_UNITS="...")
+#                   check of each unit (PNR_UNITS="..."), the trigger first
+#                   and then the builder
+#   make pnr-obb    the same for the builder alone, at reduced memory sizes
+#                   (OBB_PNR_UNITS="...")
 #   make help       this list
 
 SHELL := /bin/bash
@@ -41,7 +44,7 @@ BLOCK_FILES := $(sort $(foreach list,$(BLOCK_LISTS),$(call list_files,$(list))))
 NEEDED      := $(BLOCK_LISTS) $(MODEL_LIST) $(BLOCK_FILES) $(MODEL_FILES)
 MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
-.PHONY: all help sources lint elab test model-test synth synth-obb mutants coverage formal budgets pnr clean
+.PHONY: all help sources lint elab test model-test synth synth-obb mutants coverage formal budgets pnr pnr-obb clean
 
 all: lint elab test
 
@@ -144,7 +147,21 @@ pnr: sources
 	-$(GATE_RUN)
 	$(BUDGET_RUN) || test $$? -eq 2
 	-$(PNR_RUN)
-	$(PNR_REPORT)
+	status=0; ( $(PNR_REPORT) ) || status=1; \
+	$(MAKE) --no-print-directory pnr-obb || status=1; \
+	exit $$status
+
+# The builder is laid out at reduced memory sizes through a wrapper with a
+# name of its own, whose netlist also runs in the builder's testbench
+pnr-obb: sources
+	mkdir -p $(OBB_PNR_DIR)
+	cat rtl/tio_obb.f > $(OBB_PNR_LIST)
+	echo $(OBB_PNR_WRAPPER) >> $(OBB_PNR_LIST)
+	$(OBB_PNR_SYNTH_RUN)
+	-$(OBB_GATE_RUN)
+	$(OBB_BUDGET_RUN) || test $$? -eq 2
+	-$(OBB_PNR_RUN)
+	$(OBB_PNR_REPORT)
 
 clean:
 	rm -rf $(BUILD)

@@ -43,3 +43,16 @@ SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 # whole block is past 40,000 cells
 PNR_UNITS ?= tio_matcher tio_egress tio_csr tio_ingress tio_shadow \
              tio_coalescer tio_kernel tio_queue_mgr
+
+# The builder's layout, at reduced memory sizes and the same logic widths.
+# INIT_DEPTH is the larger of the two sizes, as the top sets it, and each
+# module takes the parameters it has.
+OBB_PNR_TOP        := tio_obb_reduced
+OBB_PNR_WRAPPER    := syn/tio_obb_reduced.sv
+OBB_PNR_SDC        := syn/tio_obb.sdc
+OBB_PNR_BUDGET_SDC := syn/tio_obb_budget.sdc
+OBB_PNR_CONFIG     := syn/tio_obb_config.mk
+OBB_PNR_PARAMETERS := INSTRUMENTS=256 BUCKETS=256 INIT_DEPTH=256
+
+# Units that make pnr lays out one at a time, smallest first
+OBB_PNR_UNITS ?= tio_obb_ingress tio_obb_csr tio_obb_egress tio_obb_levels tio_obb_orders
