@@ -1,0 +1,175 @@
+Tioga-OBB design review
+=======================
+
+The builder's plan was reviewed before design work by a reviewer who had only
+the requirements, the plan and the trigger's level-event format (first
+review, B1 to B5). When the specification and the design outline had turned
+the plan into slots, credits, a clear list of 16 entries and a sweep in idle
+bank tiles, they were reviewed again in the same way, without the RTL (second
+review, R1 to R10). Each finding came with a failing case, and the design
+takes the fix in the fourth column. The last column names the checks that
+show the fix at work, each with the make target that runs it: tests of the
+test list and the assertions they run into (``make test``), proofs of the
+proof list (``make formal``) and cover points (``make coverage``).
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Check (make target)
+   * - B1
+     - A reset in mid-traffic clears every header to an empty, trusted book.
+       The next ADD at the old best price leaves as insert 0 with q = 10
+       while the market holds 510 lots there, and the trigger's row shows the
+       price twice, unflagged.
+     - High
+     - Every instrument leaves reset and CLEAR_ALL unbuilt. Its events are
+       suppressed until its first PUBLISH, and its errors are counted but not
+       posted.
+     - ``obb_reset_traffic``, ``obb_unbuilt_errors``, ``obb_clear_all``
+       (``make test``)
+   * - B2
+     - Seventeen instruments fail within a few microseconds. Sixteen are
+       posted, the seventeenth is only counted as FIFO overflow and, once
+       "posted", is never posted again, so it sends resync events for good
+       and software cannot find it.
+     - High
+     - Marked and posted are separate bits. A marked, unposted instrument
+       is posted at its next slot that finds room, and its state is in the
+       book window.
+     - ``obb_recovery_overflow``, ``obb_recovery_burst`` (``make test``)
+   * - B3
+     - Reading sixteen levels through a one-level window takes about 540
+       cycles under load. An insert at level 0 lands between two reads, and
+       software holds one price twice and misses the new best.
+     - High
+     - One maintenance slot copies levels 0 to 15, N, D and the state bits
+       of the side into the window, and the reads drain that copy.
+     - ``obb_windows_traffic`` (``make test``), where each copy is checked
+       against the model's book at a message boundary
+   * - B4
+     - Nine CLEARs fill an eight-entry clear list. With the sweep at one
+       slot in 16 a round takes 131,072 cycles, and the ninth CLEAR holds the
+       input for up to 8,192 cycles. A retried snapshot of a listed
+       instrument cannot tell which older epochs remain.
+     - Medium
+     - The sweep runs in the bank tiles that a slot leaves idle and in every
+       maintenance slot, the list has 16 entries, each with its oldest stale
+       epoch, and a held CLEAR turns every slot into a maintenance slot.
+     - ``obb_throughput`` (a CLEAR every 512 slots, no hold),
+       ``obb_recovery_burst`` and ``obb_clear_list`` (hold against
+       2 x ``BUCKETS`` + 64 cycles, retried CLEARs) (``make test``)
+   * - B5
+     - A bid side holds 16 levels and deep orders. A MODIFY moves the only
+       order of level 3 from 97 to 96. The remove step leaves 15 levels, so
+       the side is judged exhausted and marked, although the add step makes
+       the top sixteen exact again.
+     - Medium
+     - Exhaustion is judged after the whole message. The remove step's
+       delete carries q = 0, and when the side stays exhausted the
+       message's events leave as resync.
+     - ``obb_modify_exhaustion`` (``make test``), and the B5 case of
+       ``chain_feed_1`` and ``chain_feed_2``, which compare the trigger's
+       row with the builder's book (``make test``)
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Check (make target)
+   * - R1
+     - With the output stalled and one credit left, a MODIFY takes it with
+       its first slot. A maintenance slot starts before the MOVE, which
+       then learns "same price" from the wrong slot and drops the add step.
+     - High
+     - A MODIFY or PUBLISH starts only with two credits, and its two slots
+       are always consecutive.
+     - The ingress assertions on the pair slots, in every test, with
+       ``obb_backpressure_long`` and ``obb_backpressure_random``
+       (``make test``)
+   * - R2
+     - A maintenance slot's sweep step reads the bucket that the ADD of the
+       slot before writes one cycle later, and writes the old bucket back.
+       The new order disappears from the table.
+     - High
+     - Every sweep step takes the previous slot's message write by
+       forwarding.
+     - ``orders_unit`` and ``orders_unit_small`` (``make test``)
+   * - R3
+     - An order window lookup and a sweep step in one maintenance slot read
+       two buckets of one tile in one cycle.
+     - High
+     - A sweep step never uses the tiles of its own slot's lookup or message.
+     - ``orders_unit`` (``make test``)
+   * - R4
+     - A message slot reads the bucket that the sweep step of the slot before
+       writes back later, and writes a stale way of a cleared instrument back
+       after the list entry has left, so the old order is live again.
+     - High
+     - Message slots take the sweep's write by forwarding as well, and a
+       list entry leaves only after the write-back of its round's last step.
+     - ``orders_unit`` and ``orders_unit_small`` (``make test``)
+   * - R5
+     - Back-to-back CLEARs pass the list check before the first one's entry
+       is in the list, so a 17th entry or a fourth epoch step follows, and
+       a re-ADD right after a CLEAR finds the old order live.
+     - High
+     - The ingress asks for the clear check in the cycle before the slot,
+       the check counts a CLEAR in flight, and a way of the slot's own
+       instrument with an old epoch is dead.
+     - ``orders_unit`` (``make test``), ``obb_clear_list`` (``make test``)
+   * - R6
+     - Maintenance slots between a CLEAR_ALL's close slot and its memory
+       sweep let a sweep step write an old bucket back after the sweep has
+       cleared it.
+     - High
+     - No slot starts from the close slot until the sweep ends, and window
+       writes that wait meanwhile complete after the sweep.
+     - ``obb_clear_all`` (``make test``)
+   * - R7
+     - The 32 events of a PUBLISH hold the output for 32 cycles, and the
+       slots behind it wait for output room with the output ready.
+     - Medium
+     - The specification states the stall (up to eight slots for each
+       PUBLISH). The throughput target is measured as the plan states it,
+       with CLEARs and without PUBLISH.
+     - ``obb_throughput`` (``make test``)
+   * - R8
+     - The stated round bound of 32 x ``BUCKETS`` cycles does not follow from
+       the maintenance rule, and the CLEAR hold bound is looser than the
+       design gives.
+     - Medium
+     - The specification states a hold of at most 2 x ``BUCKETS`` + 64 cycles,
+       because every slot is a maintenance slot while a CLEAR waits, and a
+       round of at most 64 x ``BUCKETS`` cycles.
+     - ``obb_recovery_burst``, ``obb_clear_list`` (``make test``)
+   * - R9
+     - An unbuilt side is exhausted when its PUBLISH arrives. It becomes built
+       and unmarked, and the trigger takes level 15 as 0 while deep orders
+       exist.
+     - Medium
+     - PUBLISH judges exhaustion of each side in its own slot, counts and
+       marks.
+     - ``levels_unit`` (``make test``), the reference model's self-test
+       (``make test``)
+   * - R10
+     - A post try in the cycle of a pop of a full FIFO, and a RECOVERY read in
+       the cycle of a CLEAR_ALL's flush, have no stated outcome.
+     - Low
+     - The specification states that the try sees the FIFO before the pop,
+       and that the order is free for the read in the flush cycle.
+     - The reference model's self-test (``make test``)
