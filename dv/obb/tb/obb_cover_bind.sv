@@ -1,12 +1,17 @@
 // Cover points inside the builder's units, bound into the RTL
 
-// Error kinds, from the counter pulses
+// Error kinds, from the counter pulses, and recovery reads that meet
+// posts and flushes
 module tio_obb_csr_cover
   import tio_obb_pkg::*;
 (
   input logic                    i_clk,
   input logic                    i_rst_n,
-  input logic [NUM_COUNTERS-1:0] i_count
+  input logic [NUM_COUNTERS-1:0] i_count,
+  input logic                    i_recovery_read,
+  input logic                    i_recovery_empty,
+  input logic                    i_recovery_push,
+  input logic                    i_flush
 );
 
   c_error_malformed :
@@ -28,36 +33,56 @@ module tio_obb_csr_cover
   c_error_recovery_overflow :
   cover property (@(posedge i_clk) disable iff (!i_rst_n) i_count[CNT_RECOVERY_OVERFLOW]);
 
+  c_recovery_empty_read_meets_post :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_recovery_read && i_recovery_empty && i_recovery_push);
+  c_recovery_pop_meets_post :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_recovery_read && !i_recovery_empty && i_recovery_push);
+  c_recovery_pop_meets_full_try :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_recovery_read && i_count[CNT_RECOVERY_OVERFLOW]);
+  c_recovery_read_at_flush :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_recovery_read && !i_recovery_empty && i_flush);
+
 endmodule
 
 // CLEARs that wait at the ingress
-module tio_obb_top_cover
-  import tio_obb_pkg::*;
-(
+module tio_obb_top_cover (
   input logic i_clk,
   input logic i_rst_n,
   input logic i_clear_head,
   input logic i_clear_ok,
+  input logic i_clear_busy,
   input logic i_head_at_limit,
   input logic i_clear_slot,
   input logic i_listed_update
 );
 
-  logic held_r;
+  logic at_limit_r;
+  logic in_flight_r;
 
-  // A CLEAR at the head that is refused because its instrument already has
-  // three older epochs on the list, until its slot starts
+  // Why the CLEAR at the head was refused, until its slot starts: its
+  // instrument had three older epochs on the list, or a CLEAR was in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear_slot) begin
-      held_r <= 1'b0;
-    end else if (i_clear_head && !i_clear_ok && i_head_at_limit) begin
-      held_r <= 1'b1;
+      at_limit_r  <= 1'b0;
+      in_flight_r <= 1'b0;
+    end else if (i_clear_head && !i_clear_ok) begin
+      at_limit_r  <= at_limit_r || (i_head_at_limit && !i_clear_busy);
+      in_flight_r <= in_flight_r || i_clear_busy;
     end
   end
 
+  // The entry has left by the time the CLEAR held at the limit starts, so
+  // that CLEAR takes a new entry
   c_clear_retried_listed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear_slot && held_r ##2 i_listed_update);
+    i_clear_slot && at_limit_r ##2 !i_listed_update);
+  c_clear_retried_in_flight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_clear_slot && in_flight_r ##2 i_listed_update);
 
 endmodule
 
@@ -290,9 +315,13 @@ module tio_obb_egress_cover (
 endmodule
 
 bind tio_obb_csr tio_obb_csr_cover u_cover (
-  .i_clk  (i_clk),
-  .i_rst_n(i_rst_n),
-  .i_count(i_count)
+  .i_clk           (i_clk),
+  .i_rst_n         (i_rst_n),
+  .i_count         (i_count),
+  .i_recovery_read (decode && !i_pwrite && sel_recovery),
+  .i_recovery_empty(recovery_level_r == '0),
+  .i_recovery_push (recovery_push),
+  .i_flush         (i_flush)
 );
 
 bind tio_obb tio_obb_top_cover u_cover (
@@ -301,6 +330,7 @@ bind tio_obb tio_obb_top_cover u_cover (
   .i_clear_head   (u_ingress.decide && u_ingress.buffer_valid_r[0]
                    && u_ingress.head.kind == tio_obb_pkg::SLOT_CLEAR && !u_ingress.second_r),
   .i_clear_ok     (clear_ok),
+  .i_clear_busy   (u_orders.clear_busy),
   .i_head_at_limit(|(u_orders.u_clear_list.query_hit & u_orders.u_clear_list.at_limit)),
   .i_clear_slot   (slot_valid && slot.kind == tio_obb_pkg::SLOT_CLEAR),
   .i_listed_update(u_orders.clear_update && |u_orders.u_clear_list.update_hit)

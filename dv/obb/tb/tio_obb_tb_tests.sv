@@ -534,6 +534,7 @@ package tio_obb_tb_test_pkg;
   `include "tio_obb_tb_tests_errors.svh"
   `include "tio_obb_tb_tests_flow.svh"
   `include "tio_obb_tb_tests_random.svh"
+  `include "tio_obb_tb_tests_cover.svh"
 
   function automatic test_base create_test(input string name);
     test_base tests[$];
@@ -565,12 +566,15 @@ package tio_obb_tb_test_pkg;
       test_capacity              capacity_random = new("capacity_random", 1'b0);
       test_capacity              capacity_sequential = new("capacity_sequential", 1'b1);
       test_recovery_burst        recovery_burst = new();
+      test_sweep_blocked         sweep_blocked = new();
+      test_recovery_meets        recovery_meets = new();
 
       tests = '{smoke, opcodes, level_cases, full_row, modify_exhaustion, errors_order,
                 errors_level, malformed, unbuilt_errors, recovery_overflow, clear_list,
                 back_to_back, publish_clear_traffic, publish_packets, clear_all, windows_traffic,
                 backpressure_random, backpressure_long, reset_traffic, registers, random_feed,
-                throughput, latency, capacity_random, capacity_sequential, recovery_burst};
+                throughput, latency, capacity_random, capacity_sequential, recovery_burst,
+                sweep_blocked, recovery_meets};
     end
     foreach (tests[index]) begin
       if (tests[index].name == name) begin
