@@ -68,6 +68,7 @@ def main():
     parser.add_argument("--cell-models", required=True, help="glob patterns of the cells' Verilog models")
     parser.add_argument("--rtl-list", default="rtl/tio_obt.f")
     parser.add_argument("--tb-list", default="dv/tb/tb.f")
+    parser.add_argument("--tb-top", default="tb")
     parser.add_argument("--test", default="smoke")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--reset-tb", default="dv/gate/tb_gate_reset.sv")
@@ -113,7 +114,7 @@ def main():
         return 1
 
     runs = [
-        (f"gate_{args.test}", test_list, "tb", [f"+TEST={args.test}"]),
+        (f"gate_{args.test}", test_list, args.tb_top, [f"+TEST={args.test}"]),
         ("gate_reset_from_x", reset_list, args.reset_top, []),
     ]
     results = []

@@ -83,7 +83,7 @@ OBB_TB_SIZES      = $(addprefix TB_,$(filter INSTRUMENTS=% BUCKETS=%,$(OBB_PNR_P
 OBB_PNR_SYNTH_RUN = $(call synth_run,$(OBB_PNR_TOP),$(OBB_PNR_LIST),$(OBB_SYNTH_SDC),$(OBB_SYNTH_KEEP),$(OBB_PNR_SYNTH_DIR),$(OBB_PNR_PARAMETERS))
 OBB_GATE_RUN = python3 tools/run_gate.py --netlist $(OBB_PNR_SYNTH_DIR)/$(OBB_PNR_TOP).v \
   --cell-models '$(GATE_CELL_MODELS)' --build $(OBB_GATE_DIR) \
-  --rtl-list rtl/tio_obb.f --tb-list dv/obb/tb/tb_obb.f --test smoke --seed 1 \
+  --rtl-list rtl/tio_obb.f --tb-list dv/obb/tb/tb_obb.f --tb-top tb_obb --test smoke --seed 1 \
   --tb-package dv/obb/tb/tio_obb_tb_pkg.sv --tb-values $(OBB_TB_SIZES) \
   --tb-drop obb_cover_bind.sv --tb-extra dv/gate/tio_obb_netlist.sv \
   --reset-tb dv/gate/tb_gate_reset_obb.sv --reset-top tb_gate_reset_obb
