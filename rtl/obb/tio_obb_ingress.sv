@@ -75,6 +75,7 @@ module tio_obb_ingress
     instr_t     instr;
     seq_t       seq;
     order_id_t  order_id;
+    order_mix_t order_mix;
     price_t     price;
     qty_t       qty;
   } message_t;
@@ -205,6 +206,7 @@ module tio_obb_ingress
     in_message.instr     = in_instr[INSTR_W-1:0];
     in_message.seq       = i_s_tdata[MSG_SEQ_LSB+:SEQ_W];
     in_message.order_id  = i_s_tdata[MSG_ORDER_ID_LSB+:ORDER_ID_W];
+    in_message.order_mix = mix_order_id_banks(i_s_tdata[MSG_ORDER_ID_LSB+:ORDER_ID_W]);
     in_message.price     = i_s_tdata[MSG_PRICE_LSB+:PRICE_W];
     in_message.qty       = in_qty;
   end
@@ -297,6 +299,7 @@ module tio_obb_ingress
       slot_nxt.instr    = head.instr;
       slot_nxt.seq      = head.seq;
       slot_nxt.order_id = head.order_id;
+      slot_nxt.order_mix = head.order_mix;
       slot_nxt.price    = head.price;
       slot_nxt.qty      = head.qty;
     end else if (first_go) begin
@@ -307,6 +310,7 @@ module tio_obb_ingress
       slot_nxt.instr    = head.instr;
       slot_nxt.seq      = head.seq;
       slot_nxt.order_id = head.order_id;
+      slot_nxt.order_mix = head.order_mix;
       slot_nxt.price    = head.price;
       slot_nxt.qty      = head.qty;
     end else begin
@@ -314,6 +318,7 @@ module tio_obb_ingress
       slot_nxt.side     = i_book_side;
       slot_nxt.instr    = i_book_instr;
       slot_nxt.order_id = i_order_id;
+      slot_nxt.order_mix = mix_order_id_banks(i_order_id);
       slot_nxt.book     = i_book_req;
       slot_nxt.order    = i_order_req;
     end
@@ -482,7 +487,8 @@ module tio_obb_ingress
   end
 
   assign pair_match = (o_slot.instr == prev_slot_r.instr) && (o_slot.seq == prev_slot_r.seq)
-      && (o_slot.order_id == prev_slot_r.order_id) && (o_slot.price == prev_slot_r.price)
+      && (o_slot.order_id == prev_slot_r.order_id) && (o_slot.order_mix == prev_slot_r.order_mix)
+      && (o_slot.price == prev_slot_r.price)
       && (o_slot.qty == prev_slot_r.qty) && !prev_slot_r.op_last && !prev_slot_r.last
       && o_slot.op_last && !prev_slot_r.book && !prev_slot_r.order && !o_slot.book
       && !o_slot.order;
@@ -612,5 +618,9 @@ module tio_obb_ingress
       o_slot.kind, RESULT_OFFSET + 1
   ) == SLOT_CLOSE));
 `endif
+
+  a_slot_mix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_slot_valid |-> o_slot.order_mix == mix_order_id_banks(o_slot.order_id));
 
 endmodule

@@ -59,6 +59,7 @@ package tio_obb_pkg;
 
   typedef logic [INSTR_W-1:0] instr_t;
   typedef logic [ORDER_ID_W-1:0] order_id_t;
+  typedef logic [NUM_BANKS-1:0][ORDER_ID_W-1:0] order_mix_t;
   typedef logic [PRICE_W-1:0] price_t;
   typedef logic [QTY_W-1:0] qty_t;
   typedef logic [SEQ_W-1:0] seq_t;
@@ -133,6 +134,7 @@ package tio_obb_pkg;
     instr_t     instr;
     seq_t       seq;
     order_id_t  order_id;
+    order_mix_t order_mix;
     price_t     price;
     qty_t       qty;
     logic       book;
@@ -186,6 +188,36 @@ package tio_obb_pkg;
     logic         publish;
     publish_qty_t publish_qty;
   } result_t;
+
+  // Order id mix of one bank, four Feistel rounds on the id's halves. The
+  // ingress runs it when a message arrives, and the slot carries both banks'
+  // results, so that the order table's first cycle starts from registers.
+  function automatic logic [31:0] mix_round(input logic [31:0] value);
+    return ({value[30:0], value[31]} & {value[23:0], value[31:24]}) ^ {value[29:0], value[31:30]};
+  endfunction
+
+  function automatic order_id_t mix_order_id(input int unsigned bank, input order_id_t id);
+    logic [31:0] left;
+    logic [31:0] right;
+    logic [31:0] next_right;
+    left  = id[63:32];
+    right = id[31:0];
+    for (int round = 0; round < MIX_ROUNDS; round++) begin
+      next_right = left ^ mix_round(right) ^
+          ((bank == 0) ? MIX_KEYS_BANK0[round] : MIX_KEYS_BANK1[round]);
+      left = right;
+      right = next_right;
+    end
+    return {left, right};
+  endfunction
+
+  function automatic order_mix_t mix_order_id_banks(input order_id_t id);
+    order_mix_t mixed;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      mixed[bank] = mix_order_id(bank, id);
+    end
+    return mixed;
+  endfunction
 
   // Order read window
   typedef struct packed {
