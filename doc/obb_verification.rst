@@ -52,6 +52,11 @@ line on a mismatch.
      - Cover points at the ports: every opcode, malformed messages with and
        without ``TLAST``, every event opcode, level 15, open packets, long
        stalls and the interrupt.
+   * - bound cover modules
+     - Cover points inside the units, bound into the RTL: every row of the
+       level table, every error kind, full buckets, dead ways, the sweep, the
+       clear list, forwarding between slots, MODIFY pairs, packet ends,
+       publish stalls, window copies and recovery reads.
 
 A test is one class in ``tio_obb_tb_test_pkg``, selected with
 ``+TEST=<name>``. At the end the sink is set ready and the testbench waits
@@ -417,6 +422,16 @@ finding of the design review, named in the last column.
        ``capacity_sequential``, ``recovery_burst``
      - The measurements below.
      - B4
+   * - ``sweep_blocked``
+     - A CLEAR, then 12,800 slots whose buckets lie in one tile of both
+       banks, so that the sweep waits there and asks for maintenance slots.
+       Rate as in ``throughput``, the cleared orders gone.
+     - B4
+   * - ``recovery_meets``
+     - RECOVERY reads at 24 offsets from a post into an empty FIFO, a FIFO
+       of one and a full FIFO, and from a CLEAR_ALL's flush. With the FIFO
+       full each try is either posted or counted, never both.
+     - B2
    * - ``chain``
      - The builder's stream into the trigger, both models.
      -
@@ -439,7 +454,7 @@ Measurements
 Each measurement is printed by its test and checked there against the
 specification. The figures below were taken in the simulator with
 ``make test TESTS="obb_throughput obb_latency obb_capacity_random
-obb_capacity_sequential obb_recovery_burst"``.
+obb_capacity_sequential obb_recovery_burst obb_sweep_blocked"``.
 
 .. list-table::
    :header-rows: 1
@@ -468,8 +483,67 @@ obb_capacity_sequential obb_recovery_burst"``.
      - As above
      - 8,193 cycles for a fourth CLEAR of one instrument, 7,203 for the
        seventeenth of a full list
+   * - ``sweep_blocked``
+     - 12,800 slots with the sweep waiting on their tile: at most 32/15
+       cycles a slot plus 32 cycles
+     - 12,800 slots in 26,108 cycles (2.040 cycles a slot, bound 27,339)
 
 The long tests take about a minute each in the simulator.
+
+Coverage
+--------
+
+``make coverage`` builds ``tb_obb`` in Verilator with line, branch and
+cover point coverage, runs every ``obb_*`` test of the list on it and merges
+the passing ones. The builder's RTL is measured, that is every module in
+``rtl/obb`` and the two RAM wrappers, while the packages and the macro models
+are left out. Lines and branches must each reach 90 %, every cover point
+named in ``dv/coverage/obb_cover_points.txt`` must be hit, and a failing test
+that is not a known failure fails the target too. The trigger's coverage runs
+first in the same target, and both must pass.
+
+Cover points come from two places. The port cover module sees opcodes,
+events, packets and stalls. The cover modules of ``dv/obb/tb/obb_cover_bind.sv`` are
+bound into the units and see the level table's case, the order table's
+buckets and sweep, the clear list, forwarding, the egress hold register and
+the recovery FIFO. ``NO_LEVEL`` has a cover point that is not required,
+because it cannot be reached from the ports (see Test plan). The level book's
+unit test covers it.
+
+Lines that no test can reach are excluded with their reason in
+``dv/coverage/obb_exclusions.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lines
+     - Reason
+   * - ``ceil_div`` and ``best_kind`` of both RAM wrappers
+     - Constant functions, run only during elaboration
+   * - ``tile_of`` of the bucket bank
+     - The branch on the tile count is fixed by the parameters, and
+       Verilator does not count an if arm that returns from a function,
+       although this one runs in every access
+
+The figures below were taken with ``make coverage NPROC=3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Target
+     - Reached
+   * - Lines
+     - 90 %
+     - 100.0 % (1,234 of 1,234)
+   * - Branches
+     - 90 %
+     - 100.0 % (352 of 352)
+   * - Required cover points
+     - all
+     - 64 of 64
 
 Known failures
 --------------

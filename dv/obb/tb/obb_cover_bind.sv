@@ -41,7 +41,7 @@ module tio_obb_csr_cover
     i_recovery_read && !i_recovery_empty && i_recovery_push);
   c_recovery_pop_meets_full_try :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_recovery_read && i_count[CNT_RECOVERY_OVERFLOW]);
+    i_recovery_read && !i_recovery_empty && i_count[CNT_RECOVERY_OVERFLOW]);
   c_recovery_read_at_flush :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_recovery_read && !i_recovery_empty && i_flush);
