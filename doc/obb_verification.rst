@@ -503,10 +503,10 @@ that is not a known failure fails the target too. The trigger's coverage runs
 first in the same target, and both must pass.
 
 Cover points come from two places. The port cover module sees opcodes,
-events, packets and stalls. The cover modules of ``dv/obb/tb/obb_cover_bind.sv`` are
-bound into the units and see the level table's case, the order table's
-buckets and sweep, the clear list, forwarding, the egress hold register and
-the recovery FIFO. ``NO_LEVEL`` has a cover point that is not required,
+events, packets and stalls. The cover modules of
+``dv/obb/tb/obb_cover_bind.sv`` are bound into the units and see the level
+table's case, the order table's buckets and sweep, the clear list,
+forwarding, the egress hold register and the recovery FIFO. ``NO_LEVEL`` has a cover point that is not required,
 because it cannot be reached from the ports (see Test plan). The level book's
 unit test covers it.
 
