@@ -535,6 +535,7 @@ package tio_obb_tb_test_pkg;
   `include "tio_obb_tb_tests_flow.svh"
   `include "tio_obb_tb_tests_random.svh"
   `include "tio_obb_tb_tests_cover.svh"
+  `include "tio_obb_tb_tests_rate.svh"
 
   function automatic test_base create_test(input string name);
     test_base tests[$];
@@ -566,6 +567,7 @@ package tio_obb_tb_test_pkg;
       test_capacity              capacity_random = new("capacity_random", 1'b0);
       test_capacity              capacity_sequential = new("capacity_sequential", 1'b1);
       test_recovery_burst        recovery_burst = new();
+      test_window_rate           window_rate = new();
       test_sweep_blocked         sweep_blocked = new();
       test_recovery_meets        recovery_meets = new();
 
@@ -574,7 +576,7 @@ package tio_obb_tb_test_pkg;
                 back_to_back, publish_clear_traffic, publish_packets, clear_all, windows_traffic,
                 backpressure_random, backpressure_long, reset_traffic, registers, random_feed,
                 throughput, latency, capacity_random, capacity_sequential, recovery_burst,
-                sweep_blocked, recovery_meets};
+                sweep_blocked, recovery_meets, window_rate};
     end
     foreach (tests[index]) begin
       if (tests[index].name == name) begin
