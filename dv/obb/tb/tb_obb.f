@@ -10,6 +10,8 @@ dv/obb/tb/tio_obb_tb_pkg.sv
 dv/obb/tb/tio_obb_tb_tests.sv
 dv/obb/tb/tio_obb_tb_cover.sv
 dv/obb/tb/obb_cover_bind.sv
+dv/obb/tb/obb_sched_props.sv
+dv/obb/tb/obb_egress_props.sv
 dv/obb/tb/tb_obb.sv
 dv/obb/model/tio_obb_model.c
 dv/obb/model/tio_obb_model_book.c

@@ -5,4 +5,5 @@ rtl/obb/tio_obb_levels_pkg.sv
 rtl/ram/tio_ram_1rw_tiles.sv
 rtl/obb/tio_obb_row_update.sv
 rtl/obb/tio_obb_levels.sv
+dv/obb/unit/levels/levels_props.sv
 dv/obb/unit/levels/tb_levels.sv

@@ -6,5 +6,6 @@ rtl/ram/tio_ram_1rw_tiles.sv
 rtl/obb/tio_obb_bank.sv
 rtl/obb/tio_obb_clear_list.sv
 rtl/obb/tio_obb_orders.sv
+dv/obb/unit/orders/orders_props.sv
 dv/obb/unit/orders/tb_orders_core.sv
 dv/obb/unit/orders/tb_orders.sv
