@@ -6,16 +6,21 @@
 #
 #   make lint       lint of the RTL with every warning
 #   make elab       whole design read, no latch, loop or undriven net
-#   make test       test list in both simulators (TESTS="name ...")
-#   make synth      synthesis of the whole block and its summary
+#   make test       self-tests of the reference models, then the test list
+#                   in both simulators (TESTS="name ...")
+#   make synth      synthesis of both blocks and their summaries
+#   make synth-obb  synthesis of the builder alone
 #   make mutants    one-line RTL faults against their tests
-#   make coverage   line and branch coverage of the RTL over the top-level
-#                   tests, and the cover points
+#   make coverage   line and branch coverage of both blocks' RTL over their
+#                   top-level tests, and their cover points
 #   make formal     every proof of formal/proofs.txt (PROOFS="name ...")
 #   make budgets    port budgets of the units and their check
 #   make pnr        release flow: the whole block's netlist in simulation,
 #                   port budgets, then synthesis, layout and equivalence
-#                   check of each unit (PNR_UNITS="...")
+#                   check of each unit (PNR_UNITS="..."), the trigger first
+#                   and then the builder
+#   make pnr-obb    the same for the builder alone, at reduced memory sizes
+#                   (OBB_PNR_UNITS="...")
 #   make help       this list
 
 SHELL := /bin/bash
@@ -25,16 +30,21 @@ RTL_LIST   := rtl/tio_obt.f
 MODEL_LIST := rtl/ram/models.f
 BUILD      := build
 
+# Every block has a top module of its own name and a file list rtl/NAME.f
+BLOCKS := tio_obt tio_obb
+
 include syn/synth.mk
 include tools/tools.mk
 
 list_files  = $(filter-out -% +%,$(shell sed -e 's://.*::' -e 's:#.*::' $(1)))
 RTL_FILES   := $(call list_files,$(RTL_LIST))
 MODEL_FILES := $(call list_files,$(MODEL_LIST))
-NEEDED      := $(RTL_LIST) $(MODEL_LIST) $(RTL_FILES) $(MODEL_FILES)
+BLOCK_LISTS := $(foreach block,$(BLOCKS),rtl/$(block).f)
+BLOCK_FILES := $(sort $(foreach list,$(BLOCK_LISTS),$(call list_files,$(list))))
+NEEDED      := $(BLOCK_LISTS) $(MODEL_LIST) $(BLOCK_FILES) $(MODEL_FILES)
 MISSING     := $(filter-out $(wildcard $(NEEDED)),$(NEEDED))
 
-.PHONY: all help sources lint elab test synth mutants coverage formal budgets pnr clean
+.PHONY: all help sources lint elab test model-test synth synth-obb mutants coverage formal budgets pnr pnr-obb clean
 
 all: lint elab test
 
@@ -50,29 +60,71 @@ sources:
 	fi
 
 lint: sources
-	verilator --lint-only -Wall --top-module $(TOP) -Irtl lint/verilator.vlt \
-	  -f $(RTL_LIST) -f $(MODEL_LIST)
-	slang --top $(TOP) --error-limit 0 -Werror -f $(RTL_LIST) -f $(MODEL_LIST)
+	set -e; for block in $(BLOCKS); do \
+	  verilator --lint-only -Wall --top-module $$block -Irtl lint/verilator.vlt \
+	    -f rtl/$$block.f -f $(MODEL_LIST); \
+	  slang --top $$block --error-limit 0 -Werror -f rtl/$$block.f -f $(MODEL_LIST); \
+	done
 
 elab: sources
-	$(ELAB_CHECK)
+	$(foreach block,$(BLOCKS),$(call ELAB_CHECK,$(block),rtl/$(block).f) &&) true
 
-# TESTS="name ..." runs part of the list
-test: sources
+# TESTS="name ..." runs part of the list, after the self-tests of the
+# reference models
+test: sources model-test
 	$(TEST_RUN)
 
+MODEL_TEST_DIR := $(BUILD)/model
+model-test:
+	mkdir -p $(MODEL_TEST_DIR)
+	gcc -O2 -Wall -Wextra -Werror -o $(MODEL_TEST_DIR)/tio_model_test \
+	  dv/model/tio_model.c dv/model/tio_arb_model.c dv/model/tests/tio_model_test.c
+	$(MODEL_TEST_DIR)/tio_model_test
+	gcc -O2 -Wall -Wextra -Werror -o $(MODEL_TEST_DIR)/tio_obb_model_test \
+	  dv/obb/model/tio_obb_model.c dv/obb/model/tio_obb_model_book.c \
+	  dv/obb/model/tests/tio_obb_model_test.c
+	$(MODEL_TEST_DIR)/tio_obb_model_test
+
+# Both blocks, the trigger first; a missed target fails only after both ran
 synth: sources
 	$(SYNTH_RUN)
-	$(SYNTH_REPORT)
+	$(OBB_SYNTH_RUN)
+	status=0; { $(SYNTH_REPORT); } || status=$$?; \
+	{ $(OBB_SYNTH_REPORT); } || status=$$?; exit $$status
 
-# MUTANTS="id ..." runs part of the table
+synth-obb: sources
+	$(OBB_SYNTH_RUN)
+	$(OBB_SYNTH_REPORT)
+
+# Both tables run, and a failure in either fails the target after both.
+# MUTANTS="id ..." runs part of them (M... the trigger's rows, BM... the
+# builder's), and a table with none of the named rows is left out.
+mutant_ids   = $(filter $(1)%,$(MUTANTS))
+mutant_table = $(if $(or $(if $(MUTANTS),,all),$(call mutant_ids,$(2))),\
+  { $(call MUTANT_RUN,$(1),$(3),$(call mutant_ids,$(2))); } || status=1;)
+
 mutants: sources
-	$(MUTANT_RUN)
+	@if [ -n "$(filter-out M% BM%,$(MUTANTS))" ]; then \
+	  echo "No mutant table has the rows $(filter-out M% BM%,$(MUTANTS))"; exit 1; \
+	fi
+	status=0; \
+	$(call mutant_table,dv/mutants/table.csv,M,$(BUILD)/mutants) \
+	$(call mutant_table,dv/mutants/obb_table.csv,BM,$(BUILD)/mutants_obb) \
+	exit $$status
 
-# Line and branch coverage in Verilator, at least 90 % of each
+# Line and branch coverage in Verilator, at least 90 % of each, the trigger
+# first and then the builder; a miss fails only after both ran
+OBB_COVER_SKIP := rtl/ram/models rtl/obb/tio_obb_pkg.sv rtl/obb/tio_obb_levels_pkg.sv
+
 coverage: sources
+	status=0; \
 	python3 scripts/coverage.py --build $(BUILD)/coverage -j $(NPROC) \
-	  --missed $(BUILD)/coverage/missed.txt
+	  --missed $(BUILD)/coverage/missed.txt || status=1; \
+	python3 scripts/coverage.py --filelist dv/obb/tb/tb_obb.f --top tb_obb \
+	  --build $(BUILD)/coverage_obb -j $(NPROC) --missed $(BUILD)/coverage_obb/missed.txt \
+	  --skip $(OBB_COVER_SKIP) --cover-points dv/coverage/obb_cover_points.txt \
+	  --exclusions dv/coverage/obb_exclusions.txt || status=1; \
+	exit $$status
 
 # PROOFS="name ..." runs part of the list
 formal:
@@ -95,7 +147,21 @@ pnr: sources
 	-$(GATE_RUN)
 	$(BUDGET_RUN) || test $$? -eq 2
 	-$(PNR_RUN)
-	$(PNR_REPORT)
+	status=0; ( $(PNR_REPORT) ) || status=1; \
+	$(MAKE) --no-print-directory pnr-obb || status=1; \
+	exit $$status
+
+# The builder is laid out at reduced memory sizes through a wrapper with a
+# name of its own, whose netlist also runs in the builder's testbench
+pnr-obb: sources
+	mkdir -p $(OBB_PNR_DIR)
+	cat rtl/tio_obb.f > $(OBB_PNR_LIST)
+	echo $(OBB_PNR_WRAPPER) >> $(OBB_PNR_LIST)
+	$(OBB_PNR_SYNTH_RUN)
+	-$(OBB_GATE_RUN)
+	$(OBB_BUDGET_RUN) || test $$? -eq 2
+	-$(OBB_PNR_RUN)
+	$(OBB_PNR_REPORT)
 
 clean:
 	rm -rf $(BUILD)

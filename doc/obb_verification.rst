@@ -1,0 +1,556 @@
+Tioga-OBB verification
+======================
+
+Testbench
+---------
+
+The top-level testbench ``tb_obb`` drives ``tio_obb`` at its ports with the
+default sizes (4,096 instruments, 4,096 buckets per bank) and leaves almost
+every expected value to the reference model. It is written from the Tioga-OBB
+interface specification and never looks inside the block. The clock runs at
+390.625 MHz and ``i_rst_n`` is held low for the first 16 cycles. The test body
+starts in the first cycle out of reset, so its first access lands there.
+
+Every input is driven with a nonblocking assignment just after a rising edge,
+and one monitor samples all ports at the rising edge. Each cycle it calls the
+model in the order of the model's contract: reset while ``i_rst_n`` is low,
+then a message handshake, the setup phase of an APB transfer, a completed APB
+transfer, an event handshake and ``o_irq``. The model checks every event,
+read value, ``PSLVERR`` and ``o_irq`` as they happen and prints an ``ERROR``
+line on a mismatch.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Component
+     - Function
+   * - ``apb_master``
+     - APB4 transfers without idle cycles between them. ``PSTRB``, ``PPROT``
+       and the write data of reads are random, because the block ignores
+       them. A reset ends a transfer that waits for ``PREADY``.
+   * - ``msg_driver``
+     - Messages from a queue, each after zero or more idle cycles. Idle
+       cycles carry random ``TDATA`` and ``TLAST``.
+   * - ``event_sink``
+     - Drives ``i_m_tready``: always high, high with a set probability, or
+       low for a set stretch of every period.
+   * - ``env``
+     - The three above, message builders for every opcode (unused fields
+       random), window and counter reads, reset, and ``settle``, which waits
+       until every queued message is in and the model owes no event.
+   * - ``feed``
+     - A stateful order feed: live orders by instrument, prices around a
+       best that moves, hot and cold instruments, packets of random length,
+       snapshots (CLEAR, the book again, PUBLISH), a CLEAR every N slots and
+       injected errors.
+   * - monitor
+     - Model calls, logs of handshakes and events, slot count by the rate
+       rules, input hold and ``o_s_tready`` low runs, APB access times and
+       the rise of ``o_s_tready`` after every reset.
+   * - ``tio_obb_tb_cover``
+     - Cover points at the ports: every opcode, malformed messages with and
+       without ``TLAST``, every event opcode, level 15, open packets, long
+       stalls and the interrupt.
+   * - bound cover modules
+     - Cover points inside the units, bound into the RTL: every row of the
+       level table, every error kind, full buckets, dead ways, the sweep, the
+       clear list, forwarding between slots, MODIFY pairs, packet ends,
+       publish stalls, window copies and recovery reads.
+
+A test is one class in ``tio_obb_tb_test_pkg``, selected with
+``+TEST=<name>``. At the end the sink is set ready and the testbench waits
+until the model owes no event, then calls ``tio_obb_model_final`` with
+``drained`` set. ``TEST PASSED`` is printed only when the model and the
+testbench found no error, the model made at least one check and the test's
+minimum, and the test's minimum of events left the block. A watchdog ends a
+hung test with an ``ERROR`` line.
+
+Directed tests also check the values that follow directly from their
+stimulus: every field of the events of the level table cases, counter deltas,
+N, D and the state bits in the book window, and the order window after
+duplicates, FULL and CLEARs. These checks do not depend on the model, so a
+fault shared by the model and the RTL is still caught.
+
+The monitor itself checks these rules of the specification:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Check
+     - Rule
+   * - ``a_event_hold``
+     - ``o_m_tvalid``, ``o_m_tdata`` and ``o_m_tlast`` hold until the
+       handshake.
+   * - ``a_event_spare_zero``
+     - Event bits that the format does not list are zero.
+   * - ``a_event_known``, ``a_controls_known``, ``a_apb_response_known``
+     - No unknown bits on an event, on the handshake outputs and ``o_irq``,
+       or on a completed APB response.
+   * - ``a_reset_idle``
+     - ``o_s_tready``, ``o_m_tvalid`` and ``o_pready`` are low in reset.
+   * - access time
+     - Every access other than a window write completes within four cycles.
+   * - sweep
+     - After each reset ``o_s_tready`` stays low for at least 4,096 cycles
+       and is high again within 16 cycles after that.
+
+Model hookup
+------------
+
+The model is linked into both simulators through DPI-C, with the imports of
+``dv/obb/tb/tio_obb_model_dpi.svh``. Its helpers (live orders, the bucket of
+an id, the count of a bucket, the recovery level) only build stimulus and
+are never an expected value. The FULL case needs ids whose buckets match in
+both banks. The testbench keeps its own copy of the hash mix, checked
+against the example of the specification, builds an x with the wanted bank
+0 fold, undoes the four Feistel rounds of bank 0 to get the id, and keeps
+the id when its bank 1 bucket matches as well (one try in 4,096). The
+model's bucket helper must give the same buckets for every id.
+
+The chained testbench ``tb_obb_chain`` feeds the builder's event stream straight
+into the trigger ``tio_obt``. Each block has its own model, the builder's
+through the calls above and the trigger's through its own contract, and the
+trigger's instruments are mapped and subscribed over APB as in the trigger's
+tests. The test passes only when both models found no error.
+
+Chained test with the trigger
+-----------------------------
+
+The builder's output is meant to be the trigger's input, so ``tb_chain``
+connects them directly. ``o_m_tvalid``, ``o_m_tdata`` and ``o_m_tlast`` of
+``tio_obb`` drive the trigger's ``i_s_tvalid``, ``i_s_tdata`` and
+``i_s_tlast``, and the trigger's ``o_s_tready`` drives the builder's
+``i_m_tready``. Both blocks use their default sizes and share one clock and
+one reset. The testbench reuses the builder's ``env`` for its bus master,
+message driver and message builders (its event sink is never started), and
+the trigger's ``apb_master`` and ``beat_sink``.
+
+One monitor calls both reference models, each in the order of its own
+contract. A handshake on the link is passed to ``tio_obb_model_beat`` and to
+``tio_model_event`` in the same cycle. The builder's model then checks every
+event the builder sends, and the trigger's model checks every delivery beat
+the trigger makes from those events. Neither model knows of the other.
+
+Book comparison
+~~~~~~~~~~~~~~~
+
+Both models can pass while the trigger still misreads the builder, for
+example when an event is valid on its own but leaves a different row in the
+trigger. To catch that, the test compares the books at quiet points. All
+queued messages are in, the builder's model owes no event, and 200 more
+cycles have passed. For every side of every instrument the test writes
+``BOOK_SEL``, reads ``BOOK_INFO`` and ``BOOK_QTY`` 0 to 15, and compares each
+quantity, saturated to 2^20 - 1, with the row that the trigger's model holds
+for the instrument's slot. Sides that are unbuilt or marked are skipped,
+because their rows are known to be stale.
+
+The trigger's model keeps its rows in file-scope state and offers no read.
+``tio_chain_model.c`` therefore includes the model's source and adds
+``tio_chain_trigger_level``, and the file list names this file in place of
+the model's own. The model itself is not changed.
+
+At each quiet point the test also acts as a feed handler. It pops the
+recovery FIFO and sends a snapshot (CLEAR, the book again, PUBLISH) for every
+instrument that was posted or that the comparison found marked.
+
+Set-up and feed
+~~~~~~~~~~~~~~~
+
+Seventeen instruments are mapped in the trigger before the builder sends
+anything: a pool of 16 (instrument 167i + 3) and instrument 4,095 for the
+directed case below. The trigger has three kernel sets and four subscribed
+cores.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 30 20 20 20
+
+   * - Core
+     - ``INTEREST``
+     - ``J``, ``PRIO``
+     - ``THRESHOLD``
+     - Slots
+   * - 0
+     - every level
+     - 0, 1
+     - 0
+     - all
+   * - 1
+     - 0x0007_0007
+     - 1, 3
+     - 0
+     - every second
+   * - 2
+     - none
+     - 2, 2
+     - 200,000
+     - all
+   * - 3
+     - 0x0000_FFFF
+     - 4, 0
+     - 0
+     - every third
+
+Half of the pool starts with 80 to 200 orders sent while unbuilt and then a
+PUBLISH, and the rest start with a PUBLISH of an empty book. The random feed
+then runs 6,000 steps, half of them on four hot instruments. Prices sit
+around a best that drifts one tick at a time, with a tail up to 120 ticks
+away, so that many sides hold 32 levels and deep orders. Quantities are
+mostly small, with rare blocks of 300,000 to 900,000 lots that take a level
+past the 20-bit event quantity.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Step
+     - Share and form
+   * - ADD
+     - About 40 %, or always while an instrument holds fewer than 12 orders
+       and never above 260
+   * - MODIFY
+     - About 24 %, a new quantity and half the time a price one to three
+       ticks away
+   * - REDUCE
+     - About 16 %, partial, whole, or one in ten larger than the remaining
+       quantity
+   * - DELETE
+     - About 20 %
+   * - Sweep
+     - 0.5 %, every order of the best 1 to 6 levels of one side removed, and
+       one sweep in five takes 10 to 24 levels, which exhausts a side with
+       deep orders
+   * - Lost DELETE
+     - 0.3 %, an id that was never added, which marks the instrument
+   * - Snapshot
+     - 0.2 %, CLEAR, the tracked book with one order in ten gone and up to
+       eight new ones, old ids sent again, then PUBLISH
+
+Packets hold four messages on average, and one packet end in twenty is
+carried by a malformed message, so that the last event takes that message's
+``SEQ``. Steps 3,000 to 3,999 use one-message packets at full rate, so that
+the trigger makes a batch and a job for almost every event. A quiet point
+follows every 1,000 steps.
+
+Halfway between quiet points, one instrument of the pool is moved to a free
+slot of the trigger while the feed runs (core 0 is subscribed to it first).
+The fresh row is empty and takes the instrument's events after the map
+call's batch boundary, and a PUBLISH of the built instrument must then bring
+it back in line with the builder's book by the next quiet point.
+
+MODIFY across a level with deep orders
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+After the first 1,000 steps, instrument 4,095 gets the case from the
+Tioga-OBB interface specification, section Level book, on both sides. The bid
+side holds prices 100 to 97 and 95 to 68, with a single order at 97. Two
+deep orders (67 and 66) go in behind the full row, and levels 16 to 31 are
+then deleted, which leaves N = 16 and D = 2. The ask side mirrors this with
+101 to 104, 106 to 133 and deep orders at 134 and 135. One packet then moves
+the order at 97 to 96 and the order at 104 to 105.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Event
+     - Expected on the link
+   * - 1
+     - delete, bid, level 3, q = 0, ``SEQ`` of the bid MODIFY
+   * - 2
+     - insert, bid, level 3, q = new quantity, same ``SEQ``
+   * - 3
+     - delete, ask, level 3, q = 0, ``SEQ`` of the ask MODIFY
+   * - 4
+     - insert, ask, level 3, q = new quantity, same ``SEQ``, ``TLAST``
+
+No resync event of the instrument may appear, ``BOOK_INFO`` must show
+N = 16, D = 2, built and not marked on both sides, and both rows must match
+the trigger's before and after the MODIFYs.
+
+Pass condition and results
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``TEST PASSED`` is printed when neither model and neither testbench package
+reported an error, the builder's model made at least 2,000 checks and the
+trigger's at least 100, at least 2,000 events crossed the link, the trigger
+delivered at least 100 beats, at least 17 sides were compared, and the
+directed case ran. The link also carries assertions for the AXI4-Stream hold
+rule and for known values. Each run takes about half a minute to a minute in the simulator,
+and ``chain_feed_1`` also runs in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 12 12 12 12 12
+
+   * - Test
+     - Messages
+     - Link events
+     - Trigger beats
+     - Sides compared
+     - Sides with deep orders
+     - ``EXHAUSTED``
+     - Recoveries
+   * - ``chain_feed_1``
+     - 11,290
+     - 7,718
+     - 5,663
+     - 306
+     - 66
+     - 57
+     - 21
+   * - ``chain_feed_2``
+     - 10,043
+     - 7,362
+     - 5,301
+     - 308
+     - 95
+     - 0
+     - 18
+
+The trigger never held the link (``o_s_tready`` low while ``o_m_tvalid`` is
+high) in either run, even in the stretch of one-message packets. We put this
+down to the builder starting at most one slot every two cycles, each with at
+most one event, outside a PUBLISH. Output stalls of the builder are
+therefore covered by its own tests, not here.
+
+To check that the comparison can fail, a copy of the testbench turned one
+insert at level 2 of instrument 3 into an update on the trigger's side only.
+Both models stayed silent, as expected, and the comparison reported the
+instrument at the next quiet point.
+
+Test plan
+---------
+
+Every test uses a fixed seed and runs with the assertions on. Tests named
+``obb_*`` in ``dv/tests/list.txt`` belong to the builder. Several check a
+finding of the design review, named in the last column.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 53 25
+
+   * - Test
+     - Stimulus and checks besides the model
+     - Review finding
+   * - ``smoke``
+     - PUBLISH, one order a side, a DELETE. ``smoke_random_init`` runs it
+       from a random state of every flop and memory.
+     -
+   * - ``opcodes``
+     - Every opcode with its events, CLEAR dropping orders, ADD on an
+       unbuilt instrument, PUBLISH of a kept book, CLEAR_ALL holding
+       ``o_s_tready`` low for the sweep, counters.
+     -
+   * - ``level_cases``
+     - On both sides: append, update, insert, remove with and without the
+       count reaching zero, change, MODIFY to a new best, REDUCE.
+     -
+   * - ``full_row``
+     - 32 levels, delete with an incoming level 16, level 31 falling out,
+       deep adds with the row full and at 31 levels, deep remove, deep
+       changes, REDUCE over on a deep order, exhaustion at 15 levels.
+     -
+   * - ``modify_exhaustion``
+     - 16 levels with a deep order: a MODIFY whose add step refills level
+       15 (no exhaustion), one whose order goes deep (resync delete), and a
+       deep order moved into the row.
+     - B5
+   * - ``errors_order``
+     - DUPLICATE under the same and another instrument, FULL with crafted
+       ids (bank placement checked), NOT_FOUND and found under another
+       instrument, post order in the recovery FIFO.
+     -
+   * - ``errors_level``
+     - OVERFLOW above 2^32 - 1, below zero and by a change, REDUCE over.
+     -
+   * - ``malformed``
+     - Eight kinds of malformed message, each inside a packet, closing one
+       and alone.
+     -
+   * - ``unbuilt_errors``
+     - Errors of an unbuilt instrument counted, not marked, not posted,
+       then PUBLISH and an error that posts.
+     - B1
+   * - ``recovery_overflow``
+     - 17 marked instruments: the 17th stays unposted, every slot of it
+       counts a try (two for a MODIFY), the FIFO is drained and the next
+       operation posts it. ``o_irq`` with ``IRQ_EN``.
+     - B2
+   * - ``clear_list``
+     - Four CLEARs of one instrument with its ids added back in between,
+       17 CLEARs at once. Input hold against 2 x ``BUCKETS`` + 64 cycles.
+     - B4
+   * - ``back_to_back``
+     - One order, one bucket pair, one row and one instrument in
+       consecutive slots, including both operations of MODIFYs.
+     -
+   * - ``publish_clear_traffic``
+     - Snapshots and PUBLISH bursts among traffic on other instruments.
+     -
+   * - ``publish_packets``
+     - Two and four PUBLISHes in one open packet, a PUBLISH between ADDs and
+       one closed by a malformed message.
+     -
+   * - ``clear_all``
+     - CLEAR_ALL with and without ``TLAST`` among traffic. No event of a
+       later message, ``CTRL`` kept, FIFO empty.
+     -
+   * - ``windows_traffic``
+     - Book and order window reads at full message rate. Window writes
+       complete within 64 cycles.
+     - B3
+   * - ``backpressure_random``, ``backpressure_long``
+     - Output ready 40 % of cycles, or low for 5,000 of every 8,000.
+     -
+   * - ``reset_traffic``
+     - Reset in traffic with a message and a STATUS read in the first cycle
+       after it, counters zero, no event before PUBLISH. Reset during a
+       window write and during the sweep.
+     - B1
+   * - ``registers``
+     - Reset values, unlisted and read-only addresses, ``CTRL``, a window
+       write during the sweep.
+     -
+   * - ``random_feed_1`` to ``_3``, ``random_init``
+     - 64 instruments, 4 hot, 3 % errors, snapshots, gaps, output ready
+       85 %, recovery by snapshot on every posted instrument.
+     - B2
+   * - ``throughput``, ``latency``, ``capacity_random``,
+       ``capacity_sequential``, ``recovery_burst``
+     - The measurements below.
+     - B4
+   * - ``sweep_blocked``
+     - A CLEAR, then 12,800 slots whose buckets lie in one tile of both
+       banks, so that the sweep waits there and asks for maintenance slots.
+       Rate as in ``throughput``, the cleared orders gone.
+     - B4
+   * - ``recovery_meets``
+     - RECOVERY reads at 24 offsets from a post into an empty FIFO, a FIFO
+       of one and a full FIFO, and from a CLEAR_ALL's flush. With the FIFO
+       full each try is either posted or counted, never both.
+     - B2
+   * - ``chain``
+     - The builder's stream into the trigger, both models.
+     -
+
+``NO_LEVEL`` has no directed test. A live order is either in a stored level
+or deep, and every deep order is worse than every stored level, so a remove
+or change always finds its level or has k = N with D > 0. The rule cannot be
+reached from the ports, and every directed test checks that the counter stays
+at zero.
+
+The findings are: B1, an unbuilt instrument (also after reset) must send
+nothing and post nothing. B2, an instrument that finds the recovery FIFO full
+must be posted at a later slot. B3, a window copy must hold whole messages
+only. B4, CLEAR must wait for the clear list without losing an epoch. B5,
+exhaustion is judged once per message, after both operations of a MODIFY.
+
+Measurements
+------------
+
+Each measurement is printed by its test and checked there against the
+specification. The figures below were taken in the simulator with
+``make test TESTS="obb_throughput obb_latency obb_capacity_random
+obb_capacity_sequential obb_recovery_burst obb_sweep_blocked"``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Test
+     - Target
+     - Measured
+   * - ``throughput``
+     - 100,000 messages at full rate, a CLEAR every 512 slots: at most
+       32/15 cycles a slot plus 32 cycles
+     - 124,395 slots in 248,785 cycles (2.000 cycles a slot)
+   * - ``latency``
+     - At most 14 cycles from the closing handshake to the event
+     - 9 to 10 cycles, 24 samples in both phases
+   * - ``capacity_random``
+     - 32,768 live orders through 1,000,000 messages, no FULL
+     - 0 FULL, 32,768 live orders
+   * - ``capacity_sequential``
+     - As above with sequential ids
+     - 0 FULL, 32,767 to 32,768 live orders
+   * - ``recovery_burst``
+     - Input hold at most 2 x ``BUCKETS`` + 64 = 8,256 cycles
+     - 7,026 cycles, 48 instruments recovered in 18,608 cycles
+   * - ``clear_list``
+     - As above
+     - 8,193 cycles for a fourth CLEAR of one instrument, 7,203 for the
+       seventeenth of a full list
+   * - ``sweep_blocked``
+     - 12,800 slots with the sweep waiting on their tile: at most 32/15
+       cycles a slot plus 32 cycles
+     - 12,800 slots in 26,108 cycles (2.040 cycles a slot, bound 27,339)
+
+The long tests take about a minute each in the simulator.
+
+Coverage
+--------
+
+``make coverage`` builds ``tb_obb`` in Verilator with line, branch and
+cover point coverage, runs every ``obb_*`` test of the list on it and merges
+the passing ones. The builder's RTL is measured, that is every module in
+``rtl/obb`` and the two RAM wrappers, while the packages and the macro models
+are left out. Lines and branches must each reach 90 %, every cover point
+named in ``dv/coverage/obb_cover_points.txt`` must be hit, and a failing test
+that is not a known failure fails the target too. The trigger's coverage runs
+first in the same target, and both must pass.
+
+Cover points come from two places. The port cover module sees opcodes,
+events, packets and stalls. The cover modules of
+``dv/obb/tb/obb_cover_bind.sv`` are bound into the units and see the level
+table's case, the order table's buckets and sweep, the clear list,
+forwarding, the egress hold register and the recovery FIFO. ``NO_LEVEL`` has a cover point that is not required,
+because it cannot be reached from the ports (see Test plan). The level book's
+unit test covers it.
+
+Lines that no test can reach are excluded with their reason in
+``dv/coverage/obb_exclusions.txt``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lines
+     - Reason
+   * - ``ceil_div`` and ``best_kind`` of both RAM wrappers
+     - Constant functions, run only during elaboration
+   * - ``tile_of`` of the bucket bank
+     - The branch on the tile count is fixed by the parameters, and
+       Verilator does not count an if arm that returns from a function,
+       although this one runs in every access
+
+The figures below were taken with ``make coverage NPROC=3``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Measure
+     - Target
+     - Reached
+   * - Lines
+     - 90 %
+     - 100.0 % (1,234 of 1,234)
+   * - Branches
+     - 90 %
+     - 100.0 % (352 of 352)
+   * - Required cover points
+     - all
+     - 64 of 64
+
+Known failures
+--------------
+
+Failing tests stay in the list and are named with their reason in
+``dv/tests/known_failures.txt`` until the RTL is fixed.
+
+``registers`` fails because reads of the unlisted addresses 0x200 and 0x210
+complete without ``PSLVERR``, while writes to them are refused as they
+should be.
