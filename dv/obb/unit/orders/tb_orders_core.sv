@@ -28,6 +28,8 @@ module tb_orders_core
   localparam int unsigned HOT_IDS = 20;
   localparam int unsigned WIDE_IDS = 1 << 14;
   localparam int unsigned TRAFFIC_INSTR = HOT_INSTRUMENTS + 1;
+  localparam int unsigned CASE_INSTR_BASE = 512;
+  localparam int unsigned DIRECTED_CASES = 9;
 
   // Minimum counts for a pass
   localparam int unsigned MIN_FULL = 20;
@@ -162,6 +164,8 @@ module tb_orders_core
   int unsigned rounds;
   int unsigned audited;
   int unsigned resets;
+  int unsigned directed_cases;
+  int unsigned case_instrs;
   longint unsigned longest_hold;
   int unsigned     last_buckets[2];
 
@@ -241,6 +245,14 @@ module tb_orders_core
       high = previous_high;
     end
     return {high, low};
+  endfunction
+
+  // The ingress hands over both banks' mixed ids with the slot
+  function automatic slot_t with_mix(input slot_t s);
+    for (int bank = 0; bank < 2; bank++) begin
+      s.order_mix[bank] = mixed_id(bank, s.order_id);
+    end
+    return s;
   endfunction
 
   function automatic int unsigned fold(input order_id_t value);
@@ -908,7 +920,7 @@ module tb_orders_core
     slots_since_clear++;
     phase_slots++;
     slot_valid = 1'b1;
-    slot = s;
+    slot = with_mix(s);
     reference_slot(s);
   endtask
 
@@ -1037,6 +1049,502 @@ module tb_orders_core
     rounds++;
   endtask
 
+  // Directed cases where the sweep meets the slots. Each starts with an empty
+  // clear list, so that the sweep position stands still until its CLEAR, and
+  // aims its messages at pairs by that position. Outcomes are checked by the
+  // reference table alone. A case is built as a list of actions, which one
+  // loop carries out, because the simulators copy a task with timing into
+  // every place that calls it.
+  typedef enum int {
+    ACT_MESSAGE,
+    ACT_CHECK_BANK,
+    ACT_LOOKUP,
+    ACT_QUIET,
+    ACT_STEP_TO,
+    ACT_DRAIN,
+    ACT_EXPECT_PAIR,
+    ACT_EXPECT_ACTIVE,
+    ACT_BUILD
+  } action_e;
+
+  typedef struct {
+    action_e         kind;
+    message_t        message;
+    int              value;
+    int unsigned     count;
+    bit              second;
+    bit              waiting;
+    longint unsigned since;
+    string           note;
+  } action_t;
+
+  action_t actions[$];
+
+  function automatic int unsigned sweep_pair();
+    return int'(dut.sweep_position);
+  endfunction
+
+  function automatic int unsigned pair_after(input int unsigned pair, input int steps);
+    return int'((longint'(pair) + longint'(steps) + longint'(BUCKETS)) % longint'(BUCKETS));
+  endfunction
+
+  // A pair some steps ahead of the sweep whose buckets hold no live order
+  function automatic int unsigned free_pair(input int steps);
+    int unsigned pair;
+    pair = pair_after(sweep_pair(), steps);
+    while (live[0][pair] != 0 || live[1][pair] != 0) begin
+      pair = pair_after(pair, 1);
+    end
+    return pair;
+  endfunction
+
+  function automatic instr_t case_instr();
+    case_instrs++;
+    return instr_t'(CASE_INSTR_BASE + case_instrs);
+  endfunction
+
+  function automatic slot_t quiet_slot();
+    slot_t s;
+    s = '0;
+    s.kind = SLOT_MAINT;
+    s.seq = seq;
+    return s;
+  endfunction
+
+  function automatic message_t new_message(input slot_kind_e kind, input instr_t instr,
+                                           input order_id_t id);
+    message_t m;
+    m.kind = kind;
+    m.side = side_e'(urange(0, 1));
+    m.instr = instr;
+    m.order_id = id;
+    m.price = pick_price(300);
+    m.qty = qty_t'(urange(1, 500));
+    m.last = chance(30);
+    return m;
+  endfunction
+
+  function automatic void act(input action_e kind, input int value, input string note);
+    action_t a;
+    a.kind = kind;
+    a.value = value;
+    a.note = note;
+    a.count = 0;
+    a.second = 1'b0;
+    a.waiting = 1'b0;
+    a.since = 0;
+    actions.push_back(a);
+  endfunction
+
+  function automatic void act_message(input slot_kind_e kind, input instr_t instr,
+                                      input order_id_t id);
+    act(ACT_MESSAGE, 0, "");
+    actions[$].message = new_message(kind, instr, id);
+  endfunction
+
+  // An ADD that the reference must place in the given bank
+  function automatic void act_add(input order_id_t id, input instr_t instr, input int bank);
+    act_message(SLOT_ADD, instr, id);
+    act(ACT_CHECK_BANK, bank, "");
+    actions[$].message.order_id = id;
+  endfunction
+
+  function automatic void act_lookup(input order_id_t id);
+    act(ACT_LOOKUP, 0, "");
+    actions[$].message.order_id = id;
+  endfunction
+
+  // One slot and the idle cycle after it, with the checks of the ingress
+  task automatic drive_slot(input slot_t s);
+    bit at_limit;
+    if (s.kind == SLOT_CLEAR) begin
+      clear_instr = s.instr;
+    end
+    #1ps;
+    if (last_was_clear && clear_ok) begin
+      error("o_clear_ok high while a CLEAR is in flight");
+    end
+    if (clear_must_wait(clear_instr, at_limit) && clear_ok) begin
+      error($sformatf("o_clear_ok high for instrument %0d, which the full list must hold back",
+                      clear_instr));
+    end
+    last_was_clear = s.kind == SLOT_CLEAR;
+    slot_valid = 1'b1;
+    slot = with_mix(s);
+    reference_slot(s);
+    @(negedge clk);
+    cycle++;
+    slot_valid = 1'b0;
+    check_outputs();
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+  endtask
+
+  // The next slot of the actions, or none when the head action drives none.
+  // A CLEAR waits in maintenance slots for o_clear_ok, as the ingress holds
+  // it.
+  function automatic void next_action(output slot_t s, output bit go);
+    action_t a;
+    bit at_limit;
+    s = quiet_slot();
+    go = 1'b0;
+    a = actions[0];
+    case (a.kind)
+      ACT_MESSAGE: begin
+        if (a.message.kind == SLOT_CLEAR && !a.second && !clear_ok) begin
+          if (!a.waiting) begin
+            a.waiting = 1'b1;
+            a.since = cycle;
+            held_clears++;
+            if (clear_must_wait(a.message.instr, at_limit) && at_limit) begin
+              limit_holds++;
+            end
+          end
+          if (cycle - a.since > MAX_CLEAR_HOLD) begin
+            error($sformatf("CLEAR of instrument %0d held for %0d cycles", a.message.instr,
+                            cycle - a.since));
+            a.since = cycle;
+          end
+          actions[0] = a;
+          go = 1'b1;
+          return;
+        end
+        if (a.waiting && cycle - a.since > longest_hold) begin
+          longest_hold = cycle - a.since;
+        end
+        s = message_slot(a.message, a.second);
+        go = 1'b1;
+        if (a.message.kind inside {SLOT_MODIFY, SLOT_PUBLISH} && !a.second) begin
+          a.second = 1'b1;
+          a.waiting = 1'b0;
+          actions[0] = a;
+          return;
+        end
+        void'(actions.pop_front());
+        seq++;
+      end
+      ACT_CHECK_BANK: begin
+        if (!orders.exists(a.message.order_id) || orders[a.message.order_id].bank != a.value) begin
+          error($sformatf("case setup: id %h did not go into bank %0d", a.message.order_id,
+                          a.value));
+        end
+        void'(actions.pop_front());
+      end
+      ACT_LOOKUP: begin
+        s.order = 1'b1;
+        s.order_id = a.message.order_id;
+        go = 1'b1;
+        void'(actions.pop_front());
+      end
+      ACT_QUIET: begin
+        go = 1'b1;
+        a.count++;
+        actions[0] = a;
+        if (a.count >= a.value) begin
+          void'(actions.pop_front());
+        end
+      end
+      ACT_STEP_TO: begin
+        // A CLEAR just sent reaches the list two cycles after its slot
+        if (sweep_pair() == a.value) begin
+          void'(actions.pop_front());
+        end else if ((a.count > 0 && !dut.sweep_active) || a.count > BUCKETS + 1) begin
+          error($sformatf("case setup: the sweep did not come to pair %0d", a.value));
+          void'(actions.pop_front());
+        end else begin
+          go = 1'b1;
+          a.count++;
+          actions[0] = a;
+        end
+      end
+      ACT_DRAIN: begin
+        if (!dut.sweep_active) begin
+          void'(actions.pop_front());
+        end else if (a.count > 2 * BUCKETS) begin
+          error("case setup: the clear list did not empty");
+          void'(actions.pop_front());
+        end else begin
+          go = 1'b1;
+          a.count++;
+          actions[0] = a;
+        end
+      end
+      ACT_EXPECT_PAIR: begin
+        if (sweep_pair() != a.value) begin
+          error($sformatf("case setup: sweep at pair %0d, not %0d, %s", sweep_pair(), a.value,
+                          a.note));
+        end
+        void'(actions.pop_front());
+      end
+      ACT_EXPECT_ACTIVE: begin
+        if (dut.sweep_active != (a.value != 0)) begin
+          error($sformatf("case setup: %s", a.note));
+        end
+        void'(actions.pop_front());
+      end
+      default: begin
+        void'(actions.pop_front());
+        build_case(a.value);
+      end
+    endcase
+  endfunction
+
+  task automatic run_actions();
+    slot_t s;
+    bit go;
+    while (actions.size() > 0) begin
+      if (actions[0].kind == ACT_MESSAGE && actions[0].message.kind == SLOT_CLEAR) begin
+        clear_instr = actions[0].message.instr;
+      end
+      #1ps;
+      next_action(s, go);
+      if (go) begin
+        drive_slot(s);
+      end
+    end
+  endtask
+
+  // The sweep reads a pair in the slot right after a message slot on that
+  // pair, which has left the pair's read to the sweep because of the tile.
+  // Only the forwarded word of the message write shows what the pair holds.
+  function automatic void case_sweep_after_message(input slot_kind_e kind);
+    instr_t dead;
+    instr_t own;
+    order_id_t target;
+    order_id_t gone[2];
+    int unsigned pair;
+    dead = case_instr();
+    own = case_instr();
+    pair = free_pair(8);
+    target = id_in_pair(pair, pair);
+    gone[0] = id_in_pair(pair, pair);
+    gone[1] = id_in_pair(pair, pair);
+    if (kind == SLOT_ADD) begin
+      act_add(gone[0], dead, 0);
+      act_add(gone[1], dead, 1);
+    end else begin
+      act_add(target, own, 0);
+      act_add(gone[0], dead, 1);
+      act_add(gone[1], dead, 0);
+    end
+    act_message(SLOT_CLEAR, dead, '0);
+    act(ACT_STEP_TO, pair, "");
+    act_message(kind, own, target);
+    if (kind != SLOT_MODIFY) begin
+      act(ACT_EXPECT_PAIR, pair, "before the maintenance slot");
+      act(ACT_QUIET, 1, "");
+    end
+    act(ACT_EXPECT_PAIR, pair_after(pair, 1), "after the step");
+    act_lookup(target);
+    act_lookup(gone[0]);
+    act_lookup(gone[1]);
+  endfunction
+
+  // Order window lookups in the sweep's tile must keep the sweep out of it
+  function automatic void case_lookup_in_sweep_tile();
+    instr_t dead;
+    instr_t own;
+    order_id_t target;
+    order_id_t gone;
+    int unsigned pair;
+    dead = case_instr();
+    own = case_instr();
+    pair = free_pair(8);
+    target = id_in_pair(pair, pair);
+    gone = id_in_pair(pair, pair);
+    act_add(target, own, 0);
+    act_add(gone, dead, 1);
+    act_message(SLOT_CLEAR, dead, '0);
+    act(ACT_STEP_TO, pair, "");
+    act_lookup(target);
+    act_lookup(gone);
+    act_lookup(id_in_bucket(pair ^ 1));
+    act_lookup(id_in_pair(pair_after(pair, BUCKETS / 2), pair ^ 1));
+    act(ACT_EXPECT_PAIR, pair, "after lookups in its tile");
+    act(ACT_QUIET, 1, "");
+    act(ACT_EXPECT_PAIR, pair_after(pair, 1), "after the step");
+    act_lookup(gone);
+  endfunction
+
+  // Message slots at S+2 on the pair that the sweep step of slot S writes
+  // back in S+3, once in the middle of a round and once on the step that
+  // closes the round. The closing step is first held back by a slot in its
+  // tile, so that an entry leaving one step early would miss the pair.
+  function automatic void case_message_after_sweep_write();
+    instr_t dead;
+    instr_t own;
+    int unsigned pairs[2];
+    order_id_t kept[2];
+    order_id_t gone[2][2];
+    order_id_t fresh;
+    dead = case_instr();
+    own = case_instr();
+    pairs[0] = free_pair(8);
+    pairs[1] = pair_after(sweep_pair(), -1);
+    foreach (pairs[index]) begin
+      kept[index] = id_in_pair(pairs[index], pairs[index]);
+      gone[index][0] = id_in_pair(pairs[index], pairs[index]);
+      gone[index][1] = id_in_pair(pairs[index], pairs[index]);
+      act_add(kept[index], own, 0);
+      act_add(gone[index][0], dead, 1);
+      act_add(gone[index][1], dead, 0);
+    end
+    act_message(SLOT_CLEAR, dead, '0);
+
+    // Middle of the round
+    act(ACT_STEP_TO, pairs[0], "");
+    act(ACT_QUIET, 1, "");
+    act_message(SLOT_DELETE, own, kept[0]);
+    act_lookup(kept[0]);
+    act_lookup(gone[0][0]);
+    act_lookup(gone[0][1]);
+
+    // Closing step
+    act(ACT_STEP_TO, pairs[1], "");
+    act_message(SLOT_ADD, case_instr(), id_in_bucket(pairs[1] ^ 1));
+    act(ACT_EXPECT_PAIR, pairs[1], "after a slot in its tile");
+    act(ACT_QUIET, 1, "");
+    fresh = id_in_pair(pairs[1], pairs[1]);
+    act_message(SLOT_ADD, own, fresh);
+    act(ACT_QUIET, 2, "");
+    act(ACT_EXPECT_ACTIVE, 0, "the closing step left the entry on the list");
+    act_lookup(gone[1][0]);
+    act_lookup(gone[1][1]);
+    act_lookup(kept[1]);
+    act_lookup(fresh);
+    act_message(SLOT_ADD, own, gone[1][0]);
+    act_message(SLOT_ADD, dead, gone[1][1]);
+  endfunction
+
+  // A CLEAR whose own slot's sweep step reads a pair with one of its orders,
+  // then an ADD of the same id by the same instrument at once
+  function automatic void case_clear_on_own_order();
+    instr_t first;
+    instr_t own;
+    order_id_t held;
+    order_id_t gone[2];
+    int unsigned pair;
+    first = case_instr();
+    own = case_instr();
+    pair = free_pair(8);
+    held = id_in_pair(pair, pair);
+    gone[0] = id_in_pair(pair, pair);
+    gone[1] = id_in_pair(pair, pair);
+    act_add(held, own, 0);
+    act_add(gone[0], first, 1);
+    act_add(gone[1], first, 0);
+    act_message(SLOT_CLEAR, first, '0);
+    act(ACT_STEP_TO, pair, "");
+    act_message(SLOT_CLEAR, own, '0);
+    act(ACT_EXPECT_PAIR, pair_after(pair, 1), "after the CLEAR's own step");
+    act_message(SLOT_ADD, own, held);
+    act_lookup(held);
+    act_message(SLOT_DELETE, own, held);
+    act_lookup(held);
+    act_message(SLOT_ADD, first, held);
+  endfunction
+
+  // Fifteen CLEARs fill the list but one entry, and two more follow back to
+  // back, of which the second waits for a free entry
+  function automatic void case_clear_burst();
+    instr_t instrs[CLEAR_LIST_DEPTH+1];
+    order_id_t ids[CLEAR_LIST_DEPTH+1];
+    foreach (instrs[index]) begin
+      instrs[index] = case_instr();
+      ids[index] = {$urandom, $urandom};
+      act_message(SLOT_ADD, instrs[index], ids[index]);
+    end
+    foreach (instrs[index]) begin
+      act_message(SLOT_CLEAR, instrs[index], '0);
+    end
+    foreach (instrs[index]) begin
+      act_message(SLOT_ADD, instrs[index], ids[index]);
+      act_lookup(ids[index]);
+    end
+  endfunction
+
+  // An instrument with two stale epochs takes a third CLEAR and waits with
+  // the fourth, whose new epoch is the first one's again
+  function automatic void case_epoch_limit();
+    instr_t own;
+    order_id_t ids[5];
+    own = case_instr();
+    foreach (ids[index]) begin
+      ids[index] = {$urandom, $urandom};
+      act_message(SLOT_ADD, own, ids[index]);
+      if (index < 4) begin
+        act_message(SLOT_CLEAR, own, '0);
+      end
+    end
+    foreach (ids[index]) begin
+      act_lookup(ids[index]);
+    end
+    act(ACT_DRAIN, 0, "");
+    foreach (ids[index]) begin
+      act_lookup(ids[index]);
+    end
+    act_message(SLOT_ADD, own, ids[0]);
+    act_lookup(ids[0]);
+  endfunction
+
+  // A CLEAR in the slot whose sweep step closes its own entry's round keeps
+  // the entry for another round, so an order added between the two CLEARs
+  // stays dead
+  function automatic void case_clear_on_closing_step();
+    instr_t own;
+    order_id_t early;
+    order_id_t between;
+    int unsigned start;
+    own = case_instr();
+    start = sweep_pair();
+    early = id_in_pair(pair_after(start, -1), pair_after(start, -1));
+    between = id_in_pair(pair_after(start, 8), pair_after(start, 8));
+    act_message(SLOT_ADD, own, early);
+    act_message(SLOT_CLEAR, own, '0);
+    act_message(SLOT_ADD, own, between);
+    act_message(SLOT_ADD, own, early);
+    act(ACT_STEP_TO, pair_after(start, -1), "");
+    act_message(SLOT_CLEAR, own, '0);
+    act(ACT_QUIET, 2, "");
+    act(ACT_EXPECT_ACTIVE, 1, "the CLEAR on the closing step did not keep its entry");
+    act_lookup(between);
+    act_lookup(early);
+    act(ACT_QUIET, BUCKETS / 2, "");
+    act_lookup(between);
+    act(ACT_DRAIN, 0, "");
+    act_lookup(between);
+    act_lookup(early);
+    act_message(SLOT_ADD, own, between);
+  endfunction
+
+  // Case k, then an empty list and case k + 1
+  function automatic void build_case(input int index);
+    case (index)
+      0: case_sweep_after_message(SLOT_ADD);
+      1: case_sweep_after_message(SLOT_MODIFY);
+      2: case_sweep_after_message(SLOT_DELETE);
+      3: case_lookup_in_sweep_tile();
+      4: case_message_after_sweep_write();
+      5: case_clear_on_own_order();
+      6: case_clear_burst();
+      7: case_epoch_limit();
+      default: case_clear_on_closing_step();
+    endcase
+    directed_cases++;
+    act(ACT_DRAIN, 0, "");
+    if (index + 1 < DIRECTED_CASES) begin
+      act(ACT_BUILD, index + 1, "");
+    end
+  endfunction
+
+  task automatic run_directed();
+    phase = PHASE_SCRIPT;
+    act(ACT_DRAIN, 0, "");
+    act(ACT_BUILD, 0, "");
+    run_actions();
+  endtask
+
   // Clock, only in the test that runs this core
   initial begin
     clk = 1'b0;
@@ -1072,6 +1580,7 @@ module tb_orders_core
 
     @(negedge clk);
     sweep_memories(1'b1, 1'b0);
+    run_directed();
     run_slots(PHASE_RANDOM, 20000 * scale);
     run_slots(PHASE_STORM, 6 * BUCKETS * scale);
     run_slots(PHASE_RANDOM, 4000 * scale);
@@ -1107,7 +1616,8 @@ module tb_orders_core
              seen_clears, held_clears, limit_holds, sustained, longest_hold);
     $display("  order window found %0d, missed %0d, consecutive slots on one bucket %0d",
              order_found, order_missed, same_bucket_pairs);
-    $display("  sweep rounds %0d, orders audited %0d", rounds, audited);
+    $display("  sweep rounds %0d, orders audited %0d, directed cases %0d", rounds, audited,
+             directed_cases);
     if (seen_full < MIN_FULL || seen_duplicate < MIN_DUPLICATE || seen_not_found < MIN_NOT_FOUND
         || seen_reduce_over < MIN_REDUCE_OVER || seen_moves < MIN_MOVES) begin
       error("too few FULL, DUPLICATE, NOT_FOUND, REDUCE_OVER or moved orders");
@@ -1119,6 +1629,9 @@ module tb_orders_core
     if (order_found < MIN_ORDER_FOUND || order_missed < MIN_ORDER_MISSED
         || same_bucket_pairs < MIN_SAME_BUCKET_PAIRS) begin
       error("too few order window reads or consecutive slots on one bucket");
+    end
+    if (directed_cases != DIRECTED_CASES) begin
+      error($sformatf("%0d of %0d directed cases ran", directed_cases, DIRECTED_CASES));
     end
     if (errors == 0) begin
       $display("TEST PASSED");
