@@ -1,10 +1,10 @@
-// Order table. Every slot hashes its order id into one bucket of eight ways in
-// each of two banks, reads both buckets and the instrument's epoch in cycle S,
-// compares the sixteen tags in S+1, decides and builds the new buckets in
-// S+2, and writes them back with its level operation in S+3. A CLEAR only
-// steps the instrument's epoch and enters it on the clear list, and a sweep
-// clears the valid bits of dead ways afterwards in tiles that the slots leave
-// idle.
+// Order table. Every slot folds its mixed order id into one bucket of eight
+// ways in each of two banks, reads both buckets and the instrument's epoch in
+// cycle S, compares the sixteen tags in S+1, decides and builds the new
+// buckets in S+2, and writes them back with its level operation in S+3. A
+// CLEAR only steps the instrument's epoch and enters it on the clear list, and
+// a sweep clears the valid bits of dead ways afterwards in tiles that the
+// slots leave idle.
 module tio_obb_orders
   import tio_obb_pkg::*;
 #(
@@ -98,27 +98,23 @@ module tio_obb_orders
   localparam int unsigned KEY_W = $bits(bucket_key_t);
   localparam int unsigned PAYLOAD_W = $bits(bucket_payload_t);
 
-  // Hash
-  function automatic logic [31:0] round_function(input logic [31:0] value);
-    return ({value[30:0], value[31]} & {value[23:0], value[31:24]}) ^ {value[29:0], value[31:30]};
-  endfunction
+  // The slot as the later stages keep it. The mixed ids are only needed in
+  // cycle S.
+  typedef struct packed {
+    slot_kind_e kind;
+    logic       last;
+    logic       op_last;
+    side_e      side;
+    instr_t     instr;
+    seq_t       seq;
+    order_id_t  order_id;
+    price_t     price;
+    qty_t       qty;
+    logic       book;
+    logic       order;
+  } stage_slot_t;
 
-  // Four Feistel rounds on the id's halves, with the bank's round keys
-  function automatic order_id_t mix(input int unsigned bank, input order_id_t id);
-    logic [31:0] left;
-    logic [31:0] right;
-    logic [31:0] next_right;
-    left  = id[63:32];
-    right = id[31:0];
-    for (int round = 0; round < MIX_ROUNDS; round++) begin
-      next_right = left ^ round_function(right) ^
-        ((bank == 0) ? MIX_KEYS_BANK0[round] : MIX_KEYS_BANK1[round]);
-      left = right;
-      right = next_right;
-    end
-    return {left, right};
-  endfunction
-
+  // Bucket of a mixed id, the XOR of its pieces
   function automatic bucket_index_t fold(input order_id_t value);
     logic [FOLD_PIECES*BUCKET_BITS-1:0] padded;
     bucket_index_t folded;
@@ -151,9 +147,12 @@ module tio_obb_orders
   logic                                     slot_reads_banks;
   logic                                     slot_reads_epoch;
 
+  // Stage S
+  stage_slot_t                              slot_stage;
+
   // Stage S+1
   logic                                     s1_valid_r;
-  slot_t                                    s1_slot_r;
+  stage_slot_t                              s1_slot_r;
   logic                                     s1_banks_r;
   bucket_index_t                            s1_bucket_r          [NUM_BANKS];
   tag_t                                     s1_tag_r             [NUM_BANKS];
@@ -161,7 +160,7 @@ module tio_obb_orders
 
   // Stage S+2
   logic                                     s2_valid_r;
-  slot_t                                    s2_slot_r;
+  stage_slot_t                              s2_slot_r;
   logic                                     s2_banks_r;
   bucket_index_t                            s2_bucket_r          [NUM_BANKS];
   tag_t                                     s2_tag_r             [NUM_BANKS];
@@ -171,6 +170,7 @@ module tio_obb_orders
   way_mask_t                                s2_live_r            [NUM_BANKS];
   way_mask_t                                s2_match_any_r       [NUM_BANKS];
   way_mask_t                                s2_match_instr_r     [NUM_BANKS];
+  way_mask_t                                s2_pick_r            [NUM_BANKS];
   way_mask_t                                s2_place_r           [NUM_BANKS];
   logic                                     s2_table_full_r;
 
@@ -244,7 +244,6 @@ module tio_obb_orders
   logic                                     found;
   logic                                     found_any;
   way_t                                     found_entry;
-  way_t                                     found_any_entry;
   op_t                                      op_nxt;
   logic            [NUM_ORDER_COUNTERS-1:0] count_nxt;
   order_info_t                              order_info_nxt;
@@ -284,7 +283,21 @@ module tio_obb_orders
     return valid && !dead;
   endfunction
 
-  // Stage S: hash and reads
+  // Stage S: bucket, tag and reads
+  assign slot_stage = '{
+      kind: i_slot.kind,
+      last: i_slot.last,
+      op_last: i_slot.op_last,
+      side: i_slot.side,
+      instr: i_slot.instr,
+      seq: i_slot.seq,
+      order_id: i_slot.order_id,
+      price: i_slot.price,
+      qty: i_slot.qty,
+      book: i_slot.book,
+      order: i_slot.order
+    };
+
   assign slot_reads_banks = i_slot_valid && (i_slot.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE,
                                                                  SLOT_DELETE}
                                              || (i_slot.kind == SLOT_MAINT && i_slot.order));
@@ -293,10 +306,8 @@ module tio_obb_orders
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      order_id_t mixed;
-      mixed = mix(bank, i_slot.order_id);
-      slot_bucket[bank] = fold(mixed);
-      slot_tag[bank] = mixed[ORDER_ID_W-1:BUCKET_BITS];
+      slot_bucket[bank] = fold(i_slot.order_mix[bank]);
+      slot_tag[bank] = i_slot.order_mix[bank][ORDER_ID_W-1:BUCKET_BITS];
     end
   end
 
@@ -317,7 +328,7 @@ module tio_obb_orders
       s1_banks_r <= slot_reads_banks;
     end
     if (i_slot_valid) begin
-      s1_slot_r <= i_slot;
+      s1_slot_r <= slot_stage;
       s1_epoch_addr_r <= epoch_addr_t'(i_slot.instr >> EPOCH_SEL_W);
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         s1_bucket_r[bank] <= slot_bucket[bank];
@@ -486,6 +497,8 @@ module tio_obb_orders
           s2_live_r[bank][way] <= read_live[bank][way];
           s2_match_any_r[bank][way] <= read_match_any[bank][way];
           s2_match_instr_r[bank][way] <= read_match_instr[bank][way];
+          s2_pick_r[bank][way] <= (s1_slot_r.kind == SLOT_MAINT) ? read_match_any[bank][way]
+              : read_match_instr[bank][way];
           s2_place_r[bank][way] <= read_first_free[bank][way] && (bank == int'(read_insert_bank));
         end
       end
@@ -493,19 +506,17 @@ module tio_obb_orders
   end
 
   // Stage S+2: decide. The match vectors hold one bit at most, so the way is
-  // picked by AND-OR rather than by an index.
+  // picked by AND-OR rather than by an index. A message uses the way of its
+  // own instrument and the order window the way of any instrument, so one
+  // pick serves both.
   always_comb begin
     found = |{s2_match_instr_r[1], s2_match_instr_r[0]};
     found_any = |{s2_match_any_r[1], s2_match_any_r[0]};
     found_entry = '0;
-    found_any_entry = '0;
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int way = 0; way < NUM_WAYS; way++) begin
-        if (s2_match_instr_r[bank][way]) begin
+        if (s2_pick_r[bank][way]) begin
           found_entry |= bucket_r[bank][way];
-        end
-        if (s2_match_any_r[bank][way]) begin
-          found_any_entry |= bucket_r[bank][way];
         end
       end
     end
@@ -641,10 +652,10 @@ module tio_obb_orders
         if (s2_slot_r.order && found_any) begin
           order_info_nxt.found = 1'b1;
           order_info_nxt.bank  = |s2_match_any_r[1];
-          order_info_nxt.side  = found_any_entry.side;
-          order_info_nxt.instr = found_any_entry.instr;
-          order_info_nxt.price = found_any_entry.price;
-          order_info_nxt.qty   = found_any_entry.qty;
+          order_info_nxt.side  = found_entry.side;
+          order_info_nxt.instr = found_entry.instr;
+          order_info_nxt.price = found_entry.price;
+          order_info_nxt.qty   = found_entry.qty;
         end
       end
     endcase
@@ -822,6 +833,11 @@ module tio_obb_orders
   a_clear_allowed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot_valid && i_slot.kind == SLOT_CLEAR |-> o_clear_ok && i_clear_instr == i_slot.instr);
+  a_slot_mix :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    slot_reads_banks |-> i_slot.order_mix == mix_order_id_banks(
+    i_slot.order_id
+  ));
   a_move_follows_modify :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot_valid && i_slot.kind == SLOT_MOVE |->
