@@ -20,11 +20,11 @@ The unit is split into three modules:
    * - Module
      - Holds
    * - ``tio_obb_orders``
-     - hash, slot pipeline, decision, epoch table, sweep data path, order
-       window
+     - bucket fold, slot pipeline, decision, epoch table, sweep data path,
+       order window
    * - ``tio_obb_bank``
-     - one bucket bank: the tiled memory, its tile ports and the forwarding
-       of the write of the current cycle into a read
+     - one bucket bank: its three memories, their tile ports and the
+       forwarding of the writes of the current cycle into a read
    * - ``tio_obb_clear_list``
      - the clear list, ``o_clear_ok``, the sweep position and
        ``o_sweep_req``
@@ -66,20 +66,51 @@ way is 132 bits and a bucket 1,056 bits:
 W is log2(``BUCKETS``), 12 at the default size. The tag grows to 56 bits at
 ``BUCKETS`` = 256, so a bucket is then 1,088 bits.
 
+A bank does not keep the bucket as one word. The sweep only needs to know
+which ways are valid and whose they are, so each bank splits the bucket over
+three memories:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Per way
+     - Bits per bucket (default size)
+     - Used by
+   * - valid
+     - ``valid``
+     - 8
+     - slots and the sweep
+   * - keys
+     - ``instr``, ``epoch``
+     - 112
+     - slots and the sweep
+   * - payload
+     - ``tag``, ``side``, ``price``, ``qty``
+     - 936
+     - slots only
+
+Inside the unit the three parts are joined again into ``bucket_t``, so the
+decision logic sees whole ways.
+
 Hash
 ----
 
 Each bank mixes the id with four Feistel rounds on its 32-bit halves, using
 the bank's round keys from the package (``MIX_KEYS_BANK0``,
-``MIX_KEYS_BANK1``). The bucket is the XOR of the W-bit pieces of the mixed
-value x from bit 0 upwards, and the tag is x[63:W]. Every round can be
+``MIX_KEYS_BANK1``). The ingress runs the rounds when the message arrives
+(``mix_order_id_banks``) and hands both banks' results over in the slot
+(``order_mix``), so the order table only folds them. The bucket is the XOR of
+the W-bit pieces of the mixed value x from bit 0 upwards, and the tag is
+x[63:W]. Every round can be
 undone, so the bucket and the tag together give back the id, and a way needs
 no more than the tag to be matched. For example, with W = 12 the id
 ``0x0000_0000_0012_3456`` goes to bucket ``0x67A`` of bank 0 with tag
 ``0x6_E3C7_B2BF_3A4B``.
 
-The rounds are an AND, three rotations and two XORs each, so the whole hash
-is about a dozen gate levels in cycle S in front of the memory address.
+The fold is a few XOR levels in cycle S in front of the memory address. An
+assertion checks that every slot that reads the banks carries the mix of its
+own id.
 
 Slot pipeline
 -------------
@@ -90,9 +121,9 @@ Slot pipeline
    * - Cycle
      - Work
    * - S
-     - Hash the id, read both buckets (ADD, MODIFY, REDUCE, DELETE, and MAINT
-       with ``order``) and the epoch word (ADD, MODIFY, REDUCE, DELETE,
-       CLEAR)
+     - Fold the mixed ids, read both buckets (ADD, MODIFY, REDUCE, DELETE,
+       and MAINT with ``order``) and the epoch word (ADD, MODIFY, REDUCE,
+       DELETE, CLEAR)
    * - S+1
      - Take the words with forwarding, compare 16 tags and 16 instruments,
        judge every way live or dead against the clear list, pick the
@@ -138,8 +169,10 @@ A slot reads in S and the slot before it writes in S+1, too late for the
 read. Each bank therefore compares the bucket it read with the bucket written
 in S+1 and takes the written word instead of the memory word when they match.
 The same applies to the sweep's write-back (see below), which also lands in
-the write cycle of a slot. Two slots back there is nothing to do, because
-that write landed in S-1.
+the write cycle of a slot but carries only valid bits. A slot's read takes the
+valid bits, keys and payload of a message write, or the valid bits of a sweep
+write. The sweep's read takes the valid bits and keys of a message write. Two
+slots back there is nothing to do, because that write landed in S-1.
 
 The epoch table is handled the same way. A CLEAR writes its epoch word in
 S+3, and an ADD of the same instrument in the next slot takes the written
@@ -192,10 +225,14 @@ The sweep walks the bucket pairs (bucket p of both banks) in order while the
 list has an entry. It makes at most one step per slot, in the slot's own
 cycle S:
 
-* read pair p in S, in a tile that the current slot does not read,
-* clean it in S+1 against the list and register the result,
-* write it back in S+3, the current slot's own write cycle, when a way was
-  freed.
+* read the valid bits and keys of pair p in S, in a tile that the current
+  slot does not read,
+* judge every way against the list in S+1 and register the new valid bits,
+* write the valid bits back in S+3, the current slot's own write cycle, when
+  a way was freed.
+
+The keys and payloads stay as they are, because a way that is not valid is
+never used.
 
 Because the current slot leaves the tile alone in S and in S+3, the sweep
 never shares a tile port with a slot. The previous slot writes in S+1, and if
@@ -219,8 +256,9 @@ unit raises ``o_sweep_req``, and it drops the request at the next step. The
 ingress then gives at least one maintenance slot in every ``MAINT_INTERVAL``
 slots, so the sweep steps at least every 32 slots. While a CLEAR waits the
 ingress sends only maintenance slots and the sweep steps in each, so a held
-CLEAR waits at most one round of 2 x ``BUCKETS`` cycles plus a few slots. Under random traffic at the default size a reading
-slot blocks the sweep's tile with a chance of about one in eight, so we expect
+CLEAR waits at most one round of 2 x ``BUCKETS`` cycles plus a few slots.
+Under random traffic at the default size a reading slot blocks the sweep's
+tile with a chance of about one in eight, so we expect
 rounds of a little over 2 x ``BUCKETS`` cycles and about nine entries on the
 list at one CLEAR every 512 slots. The testbench checks that such CLEARs never
 wait.
@@ -238,19 +276,25 @@ Memory sweep and flush
 ----------------------
 
 While ``i_init_valid`` is high the unit writes a zero epoch word at
-``i_init_addr``, and one cycle later an empty bucket to both banks at the same
-address. The banks register the sweep inputs because they fan out to every
+``i_init_addr``, and one cycle later zero valid bits to both banks at the same
+address. Keys and payloads are left as they are, since no way is valid after
+the sweep. The banks register the sweep inputs because they fan out to every
 tile. The ingress starts its first slot two cycles after the sweep, so the
 last bucket write is done by then, which an assertion in each bank checks.
-Addresses at or beyond a memory's depth are ignored. ``i_flush`` empties the clear list and
-resets the sweep position and request. A reset does the same to the list and
+Addresses at or beyond a memory's depth are ignored. ``i_flush`` empties the
+clear list and resets the sweep position and request. A reset does the same to the list and
 the pipeline, and the memories are cleaned by the memory sweep that follows.
 
 Memories
 --------
 
-Both banks are ``tio_ram_1rw_tiles`` with tiles of 256 buckets, and the epoch
-table is a ``tio_ram_1rw``.
+Every memory of a bank is a ``tio_ram_1rw_tiles``. The valid bits and keys
+have tiles of 256 buckets, each tile with its own address, so that the sweep
+and a slot can use two tiles in one cycle. The payload has tiles of 2,048
+buckets (or one tile of ``BUCKETS`` when that is smaller) on one address,
+because only slots use it and they read and write in different cycles. Its
+read select is then two words wide instead of sixteen. The epoch table is a
+``tio_ram_1rw``.
 
 .. list-table::
    :header-rows: 1
@@ -258,12 +302,21 @@ table is a ``tio_ram_1rw``.
    * - Memory
      - Words x bits
      - Built from
-   * - Bucket bank 0 and 1, default size
-     - 4,096 x 1,056 each, 16 tiles
-     - 33 ``fakeram7_256x32`` per tile, 528 per bank
-   * - Bucket bank 0 and 1, ``BUCKETS`` = 256
-     - 256 x 1,088 each, one tile
-     - 32 ``fakeram7_256x34``
+   * - Valid bits, default size
+     - 4,096 x 8 per bank, 16 tiles
+     - one ``fakeram_512x8`` per tile, half used, 16 per bank
+   * - Keys, default size
+     - 4,096 x 112 per bank, 16 tiles
+     - 4 ``fakeram7_256x32`` per tile, 64 per bank
+   * - Payload, default size
+     - 4,096 x 936 per bank, 2 tiles
+     - 24 ``fakeram7_2048x39`` per tile, 48 per bank
+   * - Valid bits, ``BUCKETS`` = 256
+     - 256 x 8 per bank
+     - flops
+   * - Keys and payload, ``BUCKETS`` = 256
+     - 256 x 112 and 256 x 968 per bank, one tile each
+     - the kind of least area, chosen by the wrapper
    * - Epoch table, default size
      - 256 x 32
      - one ``fakeram7_256x32``
@@ -271,13 +324,18 @@ table is a ``tio_ram_1rw``.
      - 16 x 32
      - flops
 
+The valid tiles leave half of each ``fakeram_512x8`` unused, which still
+costs less area than a ``fakeram7_256x32``. Keeping the valid bits apart
+means that only slots write keys, so the keys' write data is the same for
+every tile, and the sweep's write data is eight bits wide.
+
 The tiled wrapper builds every tile from the one-port macro kind whose total
 area is least among the kinds that are at least as deep as a tile, and from
 flops when the whole array has 4,096 bits or less. A tile's read data holds
 its last read while the tile is idle. A write leaves it undefined until the
 tile's next read (X in the macro models), so a read word must be taken in the
-cycle after its read. No write mask exists, so the unit always writes whole
-bucket words.
+cycle after its read. No write mask exists, so a slot always writes the whole
+bucket to all three memories, and the sweep the whole valid word.
 
 Verification
 ------------
@@ -303,6 +361,70 @@ were cleared less than a round ago, and when an instrument's last three
 CLEARs came less than a round apart. A CLEAR held longer than
 2 x ``BUCKETS`` + 64 cycles fails the test.
 
+Before the random phases, directed cases aim at the points where the sweep
+meets the slots. Each starts with an empty clear list, so that the sweep
+position (read from the unit) stands still until the case's CLEAR, and places
+dead and live orders in chosen pairs a few steps ahead of it. The outcomes
+are checked by the reference table and the order window alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - What meets
+   * - Sweep after a message
+     - An ADD, a MODIFY or a DELETE on pair p holds the sweep back by its
+       tile, and the next slot's step reads p while the message's write-back
+       lands. Only the forwarded word shows the new order, the new price or
+       the deleted order.
+   * - Lookup in the sweep's tile
+     - Order window lookups whose bank 0 or bank 1 bucket lies in the tile of
+       the sweep position. The sweep must not step, which the bank's
+       one-access assertion checks.
+   * - Message after a sweep write
+     - A DELETE at S+2 on the pair whose step in S writes back in S+3, in the
+       middle of a round, and an ADD at S+2 on the round's last pair, whose
+       step is first held back by an ADD in its tile. The dead orders of
+       that pair are then read and added again, which catches an entry that
+       leaves one step early.
+   * - CLEAR on its own order
+     - A CLEAR whose own slot's step reads a pair with one of its orders, and
+       an ADD of that id by the same instrument in the next slot.
+   * - CLEAR burst
+     - Fifteen CLEARs, then two back to back, of which the second waits for
+       a free entry.
+   * - Epoch limit
+     - An instrument with two stale epochs takes a third CLEAR and waits with
+       a fourth, whose epoch equals the first one's. The first order must
+       stay gone.
+   * - CLEAR on the closing step
+     - A CLEAR in the slot whose step closes its own entry's round. The
+       entry must stay for a new round, so an order added between the two
+       CLEARs stays dead.
+
+We checked the cases against faults planted in copies of the unit. Each was
+caught, by the reference or by an assertion:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Fault
+     - Caught by
+   * - No forwarding of the message write into the sweep's read
+     - sweep after an ADD (order window)
+   * - An entry leaves after the step before its last one
+     - message after a sweep write, closing step (order window)
+   * - A CLEAR on the closing step does not restart the entry
+     - CLEAR on the closing step (order window)
+   * - The sweep ignores the tiles of an order window lookup
+     - ``a_one_access_per_tile`` in the bank
+
+Leaving out the forwarding of the sweep's write into a slot's read changes
+nothing that the ports show. A slot that reads in S+2 judges its ways in S+3,
+while the entry is still on the list, so it frees the same dead ways itself.
+We keep the forwarding so that the word in the bucket register is always the
+memory's word.
+
 .. list-table::
    :header-rows: 1
 
@@ -318,3 +440,32 @@ CLEARs came less than a round apart. A CLEAR held longer than
    * - ``orders_unit_random_init``
      - 256 buckets, registers and memories at random values before reset
      - 3
+
+Synthesis
+---------
+
+``make synth-obb`` at the default sizes gives these counts for the unit. The
+slack is the block's worst, from the layout estimate of the summary at the
+slow corner, and lies in the order table in both builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bank layout
+     - Standard cells
+     - Macros
+     - Setup slack
+   * - One 1,056-bit word per bucket, tiles of 256
+     - 116,482
+     - 1,057
+     - 20 ps
+   * - Valid bits, keys and payload apart
+     - 38,415
+     - 257
+     - 1 ps
+
+Most of the cells saved were the two 16-to-1 selects of the whole bucket in
+each bank (slot and sweep) and the choice of write data in every tile. The
+slack is small because synthesis trades spare time for area. The second
+build also has the id mix in the ingress, which added about 1,700 cells
+there.
