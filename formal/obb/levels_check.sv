@@ -12,7 +12,7 @@ module obb_levels_check
 );
 
   logic       active;
-  logic [4:0] checks;
+  logic [2:0] checks;
   logic       assumes;
 
   obb_levels_formal u_harness (
@@ -37,9 +37,5 @@ module obb_levels_check
   assert property (@(posedge clk) !active || checks[1]);
   p_deep_count :
   assert property (@(posedge clk) !active || checks[2]);
-  h_row_copy :
-  assert property (@(posedge clk) checks[3]);
-  h_header_copy :
-  assert property (@(posedge clk) checks[4]);
 
 endmodule

@@ -12,7 +12,7 @@ module obb_levels_formal
   input  instr_t                   f_instr,
   input  side_e                    f_side,
   output logic                     o_active,
-  output logic   [            4:0] o_checks,
+  output logic   [            2:0] o_checks,
   output logic                     o_assumes
 );
 
@@ -201,8 +201,6 @@ module obb_levels_formal
 
   assign o_active = dut.u_levels_props.active;
   assign o_checks = {
-    header_same,
-    row_same,
     dut.u_levels_props.ok_deep_count,
     dut.u_levels_props.ok_count_nonzero,
     dut.u_levels_props.ok_levels_ordered

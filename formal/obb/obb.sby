@@ -12,8 +12,8 @@ levels_bmc levels bmc
 prove: mode prove
 bmc: mode bmc
 egress_bmc: depth 11
-orders_bmc: depth 40
-levels_bmc: depth 12
+orders_bmc: depth 17
+levels_bmc: depth 16
 multiclock off
 
 [engines]

@@ -2,11 +2,10 @@
 module obb_orders_check
   import tio_obb_pkg::*;
 (
-  input logic       clk,
-  input slot_t      f_slot,
-  input instr_t     f_clear_instr,
-  input order_id_t  f_id,
-  input order_mix_t f_mix
+  input logic      clk,
+  input slot_t     f_slot,
+  input instr_t    f_clear_instr,
+  input order_id_t f_id
 );
 
   logic       active;
@@ -18,7 +17,6 @@ module obb_orders_check
     .f_slot       (f_slot),
     .f_clear_instr(f_clear_instr),
     .f_id         (f_id),
-    .f_mix        (f_mix),
     .o_active     (active),
     .o_checks     (checks),
     .o_assumes    (assumes)

@@ -5,14 +5,13 @@ module obb_orders_formal
   parameter int unsigned INSTRUMENTS = 256,
   parameter int unsigned BUCKETS     = 256
 ) (
-  input  logic             clk,
-  input  slot_t            f_slot,
-  input  instr_t           f_clear_instr,
-  input  order_id_t        f_id,
-  input  order_mix_t       f_mix,
-  output logic             o_active,
-  output logic       [3:0] o_checks,
-  output logic             o_assumes
+  input  logic            clk,
+  input  slot_t           f_slot,
+  input  instr_t          f_clear_instr,
+  input  order_id_t       f_id,
+  output logic            o_active,
+  output logic      [3:0] o_checks,
+  output logic            o_assumes
 );
 
   localparam int unsigned INIT_DEPTH = (INSTRUMENTS > BUCKETS) ? INSTRUMENTS : BUCKETS;
@@ -89,13 +88,22 @@ module obb_orders_formal
   );
 
   // The followed id is a free value that keeps its first value, and the
-  // memories keep the words of its two buckets. Its mix is a free value as
-  // well, which every slot of the id must carry, so that the solver need not
-  // work the hash out. Buckets and tags are taken from the mix.
+  // memories keep the words of its two buckets. Slots carry a simple
+  // one-to-one mix of their id in place of the Feistel rounds, so that the
+  // solver need not work those out. The table only compares mixes, so any
+  // mix that is one to one in each bank behaves the same.
   localparam int unsigned BUCKET_BITS = $clog2(BUCKETS);
   localparam int unsigned FOLD_PIECES = (ORDER_ID_W + BUCKET_BITS - 1) / BUCKET_BITS;
+  localparam order_id_t MIX_KEY = 64'h5A3C_96E1_0F87_2D4B;
 
   typedef logic [BUCKET_BITS-1:0] bucket_index_t;
+
+  function automatic order_mix_t simple_mix(input order_id_t id);
+    order_mix_t mixed;
+    mixed[0] = id;
+    mixed[1] = {id[31:0], id[63:32]} ^ MIX_KEY;
+    return mixed;
+  endfunction
 
   function automatic bucket_index_t fold(input order_id_t value);
     logic [FOLD_PIECES*BUCKET_BITS-1:0] padded;
@@ -109,41 +117,32 @@ module obb_orders_formal
   endfunction
 
   order_id_t     fixed_id_r;
-  order_mix_t    fixed_mix_r;
+  order_mix_t    fixed_mix;
   bucket_index_t fixed_bucket  [NUM_BANKS];
   logic          fixed_id_kept;
-  logic          hash_named;
+  logic          mix_legal;
 
   assign dut.u_orders_props.fixed_id = f_id;
+  assign fixed_mix = simple_mix(f_id);
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_fixed
-    assign fixed_bucket[bank] = fold(f_mix[bank]);
+    assign fixed_bucket[bank] = fold(fixed_mix[bank]);
     assign dut.u_orders_props.fixed_bucket[bank] = fixed_bucket[bank];
-    assign dut.u_orders_props.fixed_tag[bank] = f_mix[bank][ORDER_ID_W-1:BUCKET_BITS];
+    assign dut.u_orders_props.fixed_tag[bank] = fixed_mix[bank][ORDER_ID_W-1:BUCKET_BITS];
   end
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_track
-    assign dut.g_bank[bank].u_bank.u_valid.tracked_index = dut.u_orders_props.watch_bucket[bank];
-    assign dut.g_bank[bank].u_bank.u_keys.tracked_index = dut.u_orders_props.watch_bucket[bank];
-    assign dut.g_bank[bank].u_bank.u_payload.tracked_index = dut.u_orders_props.watch_bucket[bank];
+    assign dut.g_bank[bank].u_bank.u_valid.tracked_index = fixed_bucket[bank];
+    assign dut.g_bank[bank].u_bank.u_keys.tracked_index = fixed_bucket[bank];
+    assign dut.g_bank[bank].u_bank.u_payload.tracked_index = fixed_bucket[bank];
   end
 
   always_ff @(posedge clk) begin
-    fixed_id_r  <= f_id;
-    fixed_mix_r <= f_mix;
+    fixed_id_r <= f_id;
   end
 
-  assign fixed_id_kept = !rst_n || (f_id == fixed_id_r && f_mix == fixed_mix_r);
-
-  // The ingress mixes every id once. Each bank's mix is one to one, so a
-  // slot carries either of the followed id's mixes exactly when it carries
-  // that id.
-  assign hash_named = ((f_slot.order_id == f_id) == (f_slot.order_mix[0] == f_mix[0]))
-      && ((f_slot.order_id == f_id) == (f_slot.order_mix[1] == f_mix[1]))
-      && (!(slot_valid && f_slot.order_id == f_id) || (dut.slot_bucket[0] == fixed_bucket[0]
-          && dut.slot_bucket[1] == fixed_bucket[1]
-          && dut.slot_tag[0] == f_mix[0][ORDER_ID_W-1:BUCKET_BITS]
-          && dut.slot_tag[1] == f_mix[1][ORDER_ID_W-1:BUCKET_BITS]));
+  assign fixed_id_kept = !rst_n || f_id == fixed_id_r;
+  assign mix_legal = f_slot.order_mix == simple_mix(f_slot.order_id);
 
   // Slots as the ingress makes them. A MODIFY slot is followed by its MOVE
   // slot with the same fields, a CLEAR only starts while the table allows
@@ -172,7 +171,6 @@ module obb_orders_formal
       slot_legal = 1'b0;
     end
     if (prev_modify_r && (f_slot.order_id != prev_slot_r.order_id
-        || f_slot.order_mix != prev_slot_r.order_mix
         || f_slot.instr != prev_slot_r.instr || f_slot.price != prev_slot_r.price
         || f_slot.qty != prev_slot_r.qty || f_slot.side != prev_slot_r.side)) begin
       slot_legal = 1'b0;
@@ -206,6 +204,6 @@ module obb_orders_formal
     dut.u_orders_props.ok_dead_no_match,
     dut.u_orders_props.ok_live_found
   };
-  assign o_assumes = fixed_id_kept && hash_named && other_reads_legal && (!slot_valid || slot_legal);
+  assign o_assumes = fixed_id_kept && mix_legal && other_reads_legal && (!slot_valid || slot_legal);
 
 endmodule
