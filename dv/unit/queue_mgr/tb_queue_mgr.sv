@@ -609,8 +609,8 @@ module tb_queue_mgr;
 
   // One clock cycle. A job that falls into a gap waits, together with a
   // marker of its cycle, so that the two keep their order.
-  // The cycle is stepped from one place only, because Verilator copies the
-  // whole cycle into every call.
+  // The cycle is stepped from one place only, and pairs of cycles are stepped
+  // in a loop, because Verilator copies the whole cycle into every call.
   task automatic step();
     bit      held;
     job_t    held_job;
@@ -727,8 +727,7 @@ module tb_queue_mgr;
 
   task automatic send_job(input int s, input mask_t m, input cores_t hits);
     set_job(s, m, hits);
-    step();
-    step();
+    repeat (2) step();
   endtask
 
   function automatic int mark_credits();
@@ -791,19 +790,26 @@ module tb_queue_mgr;
     return 1;
   endfunction
 
-  // Grant everything until the queues are empty
+  // Grant everything until the queues are empty. Four cycles, the cycles until
+  // the model is empty and six more go through one call of step.
   task automatic drain();
     int guard;
+    int tail;
     for (int c = 0; c < NUM_CORES; c++) begin
       grant_mode[c] = MODE_FAST;
     end
     guard = 0;
-    idle(4);
-    while (!model_empty() && guard < 20000) begin
+    tail  = -1;
+    while (tail < 6) begin
+      if (guard >= 4 && tail < 0 && (model_empty() || guard >= 20004)) begin
+        tail = 0;
+      end
+      if (tail >= 0) begin
+        tail++;
+      end
       step();
       guard++;
     end
-    idle(6);
     if (!model_empty()) begin
       error("queues did not drain");
     end
@@ -906,8 +912,7 @@ module tb_queue_mgr;
       end
       start = cyc;
       set_job(s, 32'h10, 8'h80);
-      step();
-      step();
+      repeat (2) step();
       if (!staged[7]) begin
         error("idle core not staged two cycles after its job");
       end else begin
@@ -954,8 +959,7 @@ module tb_queue_mgr;
     // Enter marker and the new instrument's first job in one cycle
     set_mark(s, -1);
     set_job(s, 32'h4, 8'h00);
-    step();
-    step();
+    repeat (2) step();
     idle(4);
     grant_mode[2] = MODE_FAST;
     drain();
@@ -1050,8 +1054,7 @@ module tb_queue_mgr;
     wait_credit();
     set_mark(280, 290);
     set_job(303, 32'h2, 8'h40);
-    step();
-    step();
+    repeat (2) step();
     send_job(280, 32'h4, 8'h00);
     send_job(304, 32'h8, 8'h40);
     idle(4);
@@ -1148,8 +1151,7 @@ module tb_queue_mgr;
       end
       set_job(s, 32'h2, 8'h20);
       s++;
-      step();
-      step();
+      repeat (2) step();
     end
     if (int'(mark_freed) - freed_before != 2) begin
       error($sformatf("%0d of two markers applied while the core dropped on every job",
@@ -1186,8 +1188,7 @@ module tb_queue_mgr;
         grant_mode[3] = MODE_FAST;
       end
       set_job(500, 32'(1) << (n % 32), 8'h08);
-      step();
-      step();
+      repeat (2) step();
     end
     if (cov_job_stage > stages_before) begin
       cov_head_stream++;
@@ -1227,8 +1228,7 @@ module tb_queue_mgr;
     // The queues start empty, so a job reaches an idle core at once
     subscribe(400, '1);
     set_job(400, 32'h8, '1);
-    step();
-    step();
+    repeat (2) step();
     if (staged != '1) begin
       error("idle cores not staged two cycles after the first job after the reset");
     end else if (full) begin
