@@ -61,7 +61,8 @@ slot, so any mix that is one to one in each bank gives the same behaviour up
 to a renaming of buckets. The order table harness therefore gives every slot
 a simple mix (the id itself in bank 0, its halves swapped and XORed with a
 constant in bank 1) instead of the four Feistel rounds, which a solver would
-have to undo.
+have to undo. A check (``h_followed_buckets``) makes sure that the table
+reads the followed buckets for every slot of the followed id.
 
 A bucket that the proof does not follow may read as anything, except that it
 never holds a live way of the reading slot's own id. Without that rule an id

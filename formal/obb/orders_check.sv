@@ -9,7 +9,7 @@ module obb_orders_check
 );
 
   logic       active;
-  logic [3:0] checks;
+  logic [4:0] checks;
   logic       assumes;
 
   obb_orders_formal u_harness (
@@ -34,5 +34,7 @@ module obb_orders_check
   assert property (@(posedge clk) !active || checks[2]);
   p_clear_no_revive :
   assert property (@(posedge clk) !active || checks[3]);
+  h_followed_buckets :
+  assert property (@(posedge clk) checks[4]);
 
 endmodule

@@ -10,7 +10,7 @@ module obb_orders_formal
   input  instr_t          f_clear_instr,
   input  order_id_t       f_id,
   output logic            o_active,
-  output logic      [3:0] o_checks,
+  output logic      [4:0] o_checks,
   output logic            o_assumes
 );
 
@@ -197,8 +197,16 @@ module obb_orders_formal
   assign other_reads_legal = !(other_read_r[0] && dut.read_match_any[0] != '0)
       && !(other_read_r[1] && dut.read_match_any[1] != '0);
 
+  // The followed buckets must be the ones that the table reads for the id,
+  // or the properties would look at the wrong words
+  logic followed_buckets;
+
+  assign followed_buckets = !(slot_valid && f_slot.order_id == f_id)
+      || (dut.slot_bucket[0] == fixed_bucket[0] && dut.slot_bucket[1] == fixed_bucket[1]);
+
   assign o_active = dut.u_orders_props.active;
   assign o_checks = {
+    followed_buckets,
     dut.u_orders_props.ok_clear_no_revive,
     dut.u_orders_props.ok_one_live_way,
     dut.u_orders_props.ok_dead_no_match,
