@@ -554,3 +554,130 @@ Failing tests stay in the list and are named with their reason in
 ``registers`` fails because reads of the unlisted addresses 0x200 and 0x210
 complete without ``PSLVERR``, while writes to them are refused as they
 should be.
+
+Planted faults
+--------------
+
+Planted faults (mutants) check that the tests notice small errors in the
+RTL. They are deliberate test bugs. Each row of ``dv/mutants/obb_table.csv``
+changes one line in a copy of the project, never in the design, and names
+the test that must fail on that copy. The builder's rows are numbered from
+BM001 and follow the rules of the trigger's mutants (Tioga-OBT verification,
+section Mutants): the table is committed before a run, a row leaves only when
+its line no longer builds or is gone, later draws only add rows, and a
+survivor gets a new test written from the specification, an equivalence
+proof or one of at most two waivers. ``make mutants`` runs the trigger's
+table first and then this one in ``build/mutants_obb``, and fails when
+either has a row that is not killed, proved or waived.
+``MUTANTS="BM013 BM024"`` runs part of it.
+
+The rows were drawn by the trigger's draw script with ``tio_obb`` as the top
+module. The units are the five modules that ``tio_obb`` instantiates, each
+with the modules below it in ``rtl/obb``, and every draw takes half of its
+rows from control lines. The order table was being reworked for area when
+the table was started, so its six rows were drawn once the rework was in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Rows
+     - Draw
+   * - BM001 to BM024
+     - ``--top tio_obb --prefix BM --count 24 --seed 1 --units ingress
+       levels egress csr``
+   * - BM025 to BM030
+     - ``--top tio_obb --prefix BM --count 6 --seed 2 --units orders``
+
+When the order id mix moved into the ingress, six ingress rows stood at
+other lines and were given their new line numbers with the same text.
+
+Each test was first chosen from the fault. The rows that survived their
+first test are these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 35 55
+
+   * - Row
+     - Fault
+     - Outcome
+   * - BM002
+     - Book window reads before the first copy return all ones.
+     - ``registers`` writes ``BOOK_SEL`` before it reads the window.
+       ``reset_traffic`` reads ``BOOK_INFO`` right after a reset, where it
+       must read 0, and kills it.
+   * - BM013
+     - The ingress sets its run count to 15 instead of 0 after a
+       maintenance slot.
+     - Every window write that waits then takes the next slot, while the
+       interface specification allows one maintenance slot in 16. No test
+       measured the message rate with window work waiting, so
+       ``window_rate`` was added. It sends 20,000 one-slot messages at full
+       rate while ``BOOK_SEL`` and ``ORDER_ID_HI`` writes follow each other,
+       and holds the rate to the bound of ``throughput``. The design takes
+       42,663 cycles against a bound of 42,699, and the mutant 48,883.
+   * - BM017
+     - The run count resets to 15.
+     - Waived. After a reset the memory sweep runs with ``o_s_tready`` low,
+       so the first slot after it finds the input buffer empty and is a
+       maintenance slot, which clears the count.
+   * - BM024
+     - The book window's level select defaults to 15 when the word names
+       no level.
+     - Equivalent, because a level is read only when its word matches. The
+       proof keeps ``o_book_rdata`` alone on both sides, with the book copy
+       registers cut into inputs and the macros taken out, because the
+       whole level book splits into some 46,000 partitions. A copy that
+       also swaps two fields as BM020 does fails the proof.
+   * - BM025
+     - The epoch table is also read between slots.
+     - ``smoke`` has no CLEAR. In ``clear_list`` a read meets the epoch
+       write of a CLEAR, which the order table's assertion refuses.
+   * - BM028
+     - The clear list's free entry defaults to 15 instead of 0 when no
+       entry is free.
+     - Survived. The free entry is taken only by a CLEAR of an instrument
+       that is not on the list, and the ingress starts such a CLEAR only
+       while the list has room. ``clear_list`` fills the list with 17
+       CLEARs and cannot reach it either.
+   * - BM029
+     - A repeated CLEAR of a listed instrument sets its current epoch one
+       below the old one instead of one above.
+     - ``opcodes`` clears each instrument once. ``clear_list`` clears one
+       instrument four times, and the clear list's epoch limit assertion
+       fails.
+   * - BM030
+     - The clear list's retire pipeline resets to all ones.
+     - Waived. Reset and the flush of a CLEAR_ALL both empty the list, and
+       the sweep after either starts no slot, so no entry exists in the
+       two cycles in which the reset value could retire one.
+
+BM017, BM028 and BM030 are equivalent in the block but only from reset or
+under the clear permission of the ingress, which a proof of one unit cannot
+assume, since eqy treats the unit's inputs and start state as free. Only
+two of them can be waived, so BM028 stays a survivor and ``make mutants``
+fails on the builder's table until it has a proof at block level.
+
+With the table as committed, ``make mutants NPROC=3`` gives these results
+for the builder, in 112 s of wall time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 15 45
+
+   * - Result
+     - Rows
+     - Rows by id
+   * - Killed by the named test
+     - 26
+     - All other rows
+   * - Proved equivalent
+     - 1
+     - BM024
+   * - Waived
+     - 2
+     - BM017, BM030
+   * - Survived
+     - 1
+     - BM028
