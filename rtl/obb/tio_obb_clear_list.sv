@@ -139,7 +139,7 @@ module tio_obb_clear_list
             entry_nxt[entry].position = position_r;
           end
         end
-      end else begin
+      end else if (!list_full) begin
         entry_nxt[free_entry].valid = 1'b1;
         entry_nxt[free_entry].instr = i_update_instr;
         entry_nxt[free_entry].oldest = i_update_epoch;
