@@ -20,7 +20,7 @@ import threading
 import time
 
 DEFAULT_TIMEOUT = 300
-BUILD_TIMEOUT = 900
+BUILD_TIMEOUT = 1800
 DEFAULT_RANDOM_MODULE = "tio_obt"
 C_SUFFIXES = (".c", ".cc", ".cpp")
 PASS_LINE = "TEST PASSED"
