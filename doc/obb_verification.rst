@@ -637,10 +637,12 @@ first test are these:
    * - BM028
      - The clear list's free entry defaults to 15 instead of 0 when no
        entry is free.
-     - Survived. The free entry is taken only by a CLEAR of an instrument
-       that is not on the list, and the ingress starts such a CLEAR only
-       while the list has room. ``clear_list`` fills the list with 17
-       CLEARs and cannot reach it either.
+     - Proved equivalent (``dv/mutants/proofs/BM028.eqy``). The clear list
+       writes a new entry only while it has room, and then the lowest free
+       entry overrides the default, so the default is never used. Without
+       that guard the same proof fails, because a CLEAR of an unlisted
+       instrument into a full list would then write entry 15 instead of
+       entry 0, which the ingress never lets happen and no test reaches.
    * - BM029
      - A repeated CLEAR of a listed instrument sets its current epoch one
        below the old one instead of one above.
@@ -653,14 +655,12 @@ first test are these:
        the sweep after either starts no slot, so no entry exists in the
        two cycles in which the reset value could retire one.
 
-BM017, BM028 and BM030 are equivalent in the block but only from reset or
-under the clear permission of the ingress, which a proof of one unit cannot
-assume, since eqy treats the unit's inputs and start state as free. Only
-two of them can be waived, so BM028 stays a survivor and ``make mutants``
-fails on the builder's table until it has a proof at block level.
+BM017 and BM030 are equivalent in the block but only from reset, which a
+proof of one unit cannot assume, since eqy treats the unit's inputs and
+start state as free, so they are the two waived rows.
 
-With the table as committed, ``make mutants NPROC=3`` gives these results
-for the builder, in 112 s of wall time.
+With the table as committed, ``make mutants`` gives these results for the
+builder.
 
 .. list-table::
    :header-rows: 1
@@ -673,11 +673,11 @@ for the builder, in 112 s of wall time.
      - 26
      - All other rows
    * - Proved equivalent
-     - 1
-     - BM024
+     - 2
+     - BM024, BM028
    * - Waived
      - 2
      - BM017, BM030
    * - Survived
-     - 1
-     - BM028
+     - 0
+     - 
