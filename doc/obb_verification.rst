@@ -427,6 +427,11 @@ finding of the design review, named in the last column.
        banks, so that the sweep waits there and asks for maintenance slots.
        Rate as in ``throughput``, the cleared orders gone.
      - B4
+   * - ``window_rate``
+     - 20,000 one-slot messages at full rate while book and order window
+       writes wait back to back. At most one maintenance slot in every 16
+       slots, with the bound of ``throughput``.
+     - B3
    * - ``recovery_meets``
      - RECOVERY reads at 24 offsets from a post into an empty FIFO, a FIFO
        of one and a full FIFO, and from a CLEAR_ALL's flush. With the FIFO

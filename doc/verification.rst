@@ -709,6 +709,30 @@ that release.
        such calls at 3 cycles each (release 1.0 lost it at cycle 2,461),
        ``DROPS`` of core 0 at least 1,120, and the credit balance.
 
+Two more tests of release 1.0.1 hold the remap engine and the matcher in
+cases that release 1.0 left to a random start:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks besides the model
+   * - ``map_ring_full``
+     - An overloaded stream keeps the operand ring nearly full while map
+       calls follow each other at the highest rate the register sequence
+       allows (244 calls, most of them written while the stream is stalled).
+     - The ring space assertion of every allocation, at least 20 calls
+       written while the stream is stalled, no call busy for more than 64
+       cycles, and the tracker checks.
+   * - ``reset_after_marker``
+     - From a fixed start state, a move of an instrument at an idle stream,
+       a short wait, then a reset.
+     - A resync record of the moved instrument after the reset, and the
+       drain's credit assertion, which a marker valid left set by reset
+       breaks.
+
 Unit testbenches
 ----------------
 
@@ -884,6 +908,11 @@ iterations into one signal and cover that outside the loop, as
      - A marker that waited 16 cycles asks the drain for a gap in the job
        stream.
      - ``marker_drops``
+   * - ``c_marker_space_wait``
+     - ``tio_remap``
+     - A beat of markers alone waits for the ring space that an event would
+       need.
+     - ``map_ring_full``
 
 Staging in the other phase of the two-cycle schedule alone takes 17 or 18
 cycles, so a beat within 16 cycles of a one-event batch went through the
@@ -1006,18 +1035,22 @@ killed survived, and it was run against every test in the same way.
        stale marker has random valid bits, so the queue manager takes a
        marker and later frees a bank entry that the drain never sent. The
        drain's credit assertion reports the extra free.
-       ``smoke_random_init`` kills it (also ``random_init``), and no other
-       test of the list does.
+       ``smoke_random_init`` kills it (also ``random_init``), and
+       ``reset_after_marker`` kills it from a fixed start state.
    * - M013
      - The shadow writes back a row for an unmapped beat.
      - The beat writes the row that its map entry names (slot 0 for an empty
        entry), and only a later event of that slot shows it. ``unmapped``
        does not get there, ``reset_full`` kills it (also ``random_system`` and
        ``throughput``).
-   * - M016
-     - The arbiter's top level defaults to 3 instead of 0.
-     - Equivalent. Without a request no level has a pick, so the grant and
-       the pointers never see the default.
+   * - M016, M024
+     - The arbiter's top level defaults to 3 instead of 0, and a level's
+       pick drops the pointer term.
+     - M016 was proved equivalent. Both rows left the table when release
+       1.0.1 rewrote the arbiter's order of the cores and their lines went,
+       and M034 and M035 were drawn for the egress in their place
+       (``--count 2 --seed 4 --units egress --kind data``). ``smoke`` and
+       ``output_buffer`` kill them.
    * - M019
      - The ``RMAP`` offset no longer subtracts the base address.
      - Equivalent. The base 0x1000 has no bit in the slot index field (bits
