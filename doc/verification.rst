@@ -1072,7 +1072,7 @@ killed survived, and it was run against every test in the same way.
        interface specification leaves the stall point free (section Errors
        and limits).
 
-With the table as committed, ``make mutants NPROC=4`` gives these results.
+With the table as committed, ``make mutants`` gives these results.
 
 .. list-table::
    :header-rows: 1
@@ -1082,11 +1082,11 @@ With the table as committed, ``make mutants NPROC=4`` gives these results.
      - Rows
      - Rows by id
    * - Killed by the named test
-     - 28
+     - 29
      - All other rows
    * - Proved equivalent
-     - 2
-     - M016, M019
+     - 1
+     - M019
    * - Waived
      - 1
      - M030
@@ -1094,6 +1094,5 @@ With the table as committed, ``make mutants NPROC=4`` gives these results.
      - 0
      -
 
-The run took 122 s of wall time with four jobs while the machine's load
-average was about 8, and no mutant showed a fault in the design. M031 was run
-on its own afterwards and ``qm_unit_1`` killed it.
+The run of release 1.0.1 took 235 s of wall time with eight jobs in a clean
+continuous integration run, and no mutant showed a fault in the design.

@@ -1,11 +1,18 @@
 # Tioga-OBT
 
-Tioga-OBT is a book-event trigger. It keeps a sixteen-level shadow of both
-sides of 512 hot instruments out of 4,096, folds each batch of level events
-into one changed-level mask per instrument, scores the instrument's book with a
-five-tap depth kernel, and feeds conflating, drop-oldest queues to eight
-strategy cores at one event per cycle. It runs on one clock of 390.625 MHz and
-is written in SystemVerilog for ASAP7.
+Tioga-OBT is a set of market-data blocks in SystemVerilog for ASAP7, on one
+clock of 390.625 MHz. This repository holds two of them, each usable alone:
+the book-event trigger `tio_obt` and the full-depth order-book builder
+`tio_obb`, whose output stream is the trigger's input stream. A chained test
+runs the builder's events straight into the trigger.
+
+## Book-event trigger (tio_obt)
+
+The trigger keeps a sixteen-level shadow of both sides of 512 hot instruments
+out of 4,096, folds each batch of level events into one changed-level mask per
+instrument, scores the instrument's book with a five-tap depth kernel, and
+feeds conflating, drop-oldest queues to eight strategy cores at one event per
+cycle.
 
 ```
              128-bit AXI4-Stream, one level event per cycle
@@ -50,14 +57,14 @@ is written in SystemVerilog for ASAP7.
              counters, reset sweep
 ```
 
-## Release
+### Release
 
-This is release 1.0 of Tioga-OBT. Every feature below is in the RTL and
-tested at the top level. The known-issues list at the end holds no data
-corruption and no hang of the block, but it holds one case in which a single
-core's deliveries wait without a bound while a particular legal stream lasts.
+This is release 1.0.1 of the trigger. Every feature below is in the RTL and
+tested at the top level. Every wait of a core and of a remap marker has a
+bound in the specification, and the known-issues list holds no data
+corruption, no hang and no wait without a bound.
 
-## Features
+### Features
 
 - 128-bit AXI4-Stream input of level events (update, insert, delete, resync),
   one per cycle, with batches closed by TLAST.
@@ -73,8 +80,11 @@ core's deliveries wait without a bound while a particular legal stream lasts.
   differences saturated to 32 bits.
 - Per-core interest masks, output select and threshold, subscription bitmaps.
 - Eight conflating queues of 32 records plus one staged record, with
-  drop-oldest and resync. The queues of pending slots are kept in register-file
-  memories, and a dropped record's state is written as resync at once.
+  drop-oldest and resync. A pending record of a core without a staged
+  record is staged within four cycles, and a remap marker is applied within
+  42 cycles, whatever the job stream does. The queues of pending slots are
+  kept in register-file memories, and a dropped record's state is written as
+  resync at once.
 - Four strict priorities with round robin and aging, 16-bit credits, and a
   128-bit AXI4-Stream output with TDEST naming the core.
 - APB4 registers, a C register header (`sw/tio_regs.h`) and a 512-cycle memory
@@ -89,106 +99,38 @@ their contracts and the cell budget, each unit has a page of its own in
 models, the test plan, the cover points and the planted faults.
 `doc/design_review.rst` keeps the review findings with the check behind each.
 
-## Repository
-
-| Folder | Contents |
-|---|---|
-| `rtl/` | The design, `tio_obt.f` lists it in compile order. `rtl/ram/` holds the memory wrappers and the simulation models of the macros (`models.f`). |
-| `dv/tb/` | Top-level testbench, bus-functional tasks, tests and testbench cover points |
-| `dv/model/` | C transaction model and C arbiter model, linked over DPI-C |
-| `dv/unit/` | Unit testbenches of the kernel, the queue manager (with its bound properties) and the counters |
-| `dv/tests/` | Test list, the Verilator subset, known failures |
-| `dv/coverage/` | Required cover points and the coverage exclusions |
-| `dv/mutants/` | Planted faults (deliberate test bugs) and the proofs of the equivalent ones |
-| `formal/` | Equivalence and property proofs |
-| `syn/` | Timing constraints, port budgets, synthesis and layout settings |
-| `sw/` | C register header |
-| `scripts/` | Kernel matrix check, mutant draw, coverage and proof runners |
-| `tools/` | Everything that names a particular tool, see `tools/README.rst` |
-
-## Building and testing
-
-The test command is `make lint elab test coverage formal mutants`, which
-`.ci/run` calls after installing the Debian packages it needs.
-
-| Target | What it does |
-|---|---|
-| `make lint` | Lint of the whole design with every warning enabled |
-| `make elab` | Reads the whole design for synthesis and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | Every test of `dv/tests/list.txt` in the simulator, and the tests of `dv/tests/verilator.txt` in Verilator |
-| `make synth` | Synthesis at the ASAP7 slow corner with the macros, summary in `build/synth/summary.txt` |
-| `make coverage` | Line and branch coverage of the top-level tests in Verilator, and the required cover points |
-| `make formal` | The proofs of `formal/proofs.txt`, side by side on up to `NPROC` cores |
-| `make mutants` | Each planted fault of `dv/mutants/table.csv` on a copy of the RTL, against its test |
-| `make budgets` | Port budgets of the units from the whole block's synthesis, and the check that they add up at every boundary |
-| `make pnr` | Release layout per unit at both corners under the port budgets, equivalence of each routed netlist, and runs of the synthesized netlist |
-
-Which tool runs each step, and the versions used, are in `tools/README.rst`.
-
-Continuous integration (`.ci/run`) runs the six stages in a fresh clone and
-prints the wall time of each. On an 8-core machine of the reference kind, the
-run of the release (a clean clone, every stage passing) took:
-
-| Stage | Wall time | Aim |
-|---|---|---|
-| `make lint` | 2 s | lint, elaboration and tests within 10 minutes |
-| `make elab` | under 1 s | |
-| `make test` | 139 s | |
-| `make coverage` | 21 s | coverage, proofs and planted faults within 30 minutes |
-| `make formal` | 117 s | |
-| `make mutants` | 98 s | |
-
-On a machine with fewer cores `make test`, `make formal` and `make mutants`
-take longer, since they run their jobs side by side on `NPROC` cores.
-
-## Measured results
+### Measured results
 
 Each figure names the make target that measured it. Synthesis figures are at
 the ASAP7 slow corner with the layout estimate of wire loads, from the release
-RTL (commit fb294e6, the same synthesis that the release `make pnr` run below
+RTL (commit 2cafb2c, the synthesis that the release `make pnr` run below
 starts with).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
 | Multipliers | exactly 14 | 14 (`tio_mult` instances, no other multiply) | `make synth` |
-| Standard cells outside the macros | below 50,000 | 46,523 | `make synth` |
-| Area | | 6,506 um2 of standard cells and 34,113 um2 of macros (144), 40,619 um2 in all | `make synth` |
-| Worst setup slack at 2.560 ns | not negative | +38 ps (layout estimate) | `make synth` |
-| Latency, closing handshake of a one-event batch to its beat, idle priority-3 core with credit | at most 16 cycles | 15 cycles, closing handshake on even and on odd cycles | `make test` (`latency`) |
+| Standard cells outside the macros | below 50,000 | 48,345 | `make synth` |
+| Worst setup slack at 2.560 ns | not negative | +30.0 ps (layout estimate) | `make synth` |
+| Latency, closing handshake of a one-event batch to its beat, idle priority-3 core with credit | at most 16 cycles | 16 cycles, closing handshake on even and on odd cycles | `make test` (`latency`) |
 | Event rate in a 100,000-event run within the rate bound, with remaps, unmapped batches and credit writes | `o_s_tready` high every cycle | 100,061 events in 100,061 cycles, no stall | `make test` (`throughput`) |
-| Line and branch coverage of the top-level tests | at least 90 % each | 98.8 % of lines, 99.3 % of branches | `make coverage` |
-| Required cover points | every one hit | 34 of 34 | `make coverage` |
-| Planted faults (deliberate test bugs) | 30, at most two waived | 31 rows: 28 killed, 2 proved equivalent, 1 waived | `make mutants` |
+| Staging of a pending record behind a job stream on its head slot | within the bound of the specification (4 cycles) | `head_stream`: 366 beats, widest spacing 3 cycles | `make test` |
+| Remap markers behind a core that drops on every job | applied within 42 cycles | `marker_drops`: 64 map calls, `o_s_tready` high | `make test` |
+| Line and branch coverage of the top-level tests | at least 90 % each | 98.8 % of lines, 99.1 % of branches | `make coverage` |
+| Required cover points | every one hit | 37 of 37 | `make coverage` |
+| Planted faults (deliberate test bugs) | 30, at most two waived | 31 rows: 29 killed, 1 proved equivalent, 1 waived | `make mutants` |
 
-Cells per unit from `make synth` (the budget per unit is in the design
-document, section Cell budget):
-
-| Unit | Cells | Macros |
-|---|---|---|
-| `tio_ingress` | 1,954 | 10 |
-| `tio_shadow` | 4,477 | 48 |
-| `tio_coalescer` | 4,801 | 23 |
-| `tio_kernel` | 16,808 | 4 |
-| `tio_matcher` | 2,449 | 0 |
-| `tio_queue_mgr` | 8,561 | 57 |
-| `tio_egress` | 3,782 | 0 |
-| `tio_csr` | 3,682 | 2 |
-| top level | 9 | 0 |
-
-## Known issues
+### Known issues
 
 | Issue | Reason and state |
 |---|---|
-| Layout of three units misses by a few picoseconds | After two attempts, `make pnr` still reports -35.5 ps of setup slack at WC in the queue manager, -6.9 ps of setup slack at WC in the register unit and -7.8 ps of hold slack at BC in the coalescer (the first attempt missed in four units, by up to -76 ps of setup and -130 ps of hold). Every miss is on a path between units that the port budgets share out. The queue manager path runs from the egress grant (`i_grant_core`) into the lane queue counters, the register unit path from `prio_r` through the egress grant into the queue manager, and the coalescer hold path from `i_upd` through the drain's bypass multiplexer to the kernel. Registering the grant before the lane counters, the priorities in the egress, and the bypass operands in the coalescer would remove them, at the cost of one cycle of latency for the grant and the bypass. |
+| Map calls under a core that drops or restages after every job | Such a core leaves no write cycle for remap markers, so a marker that has waited 16 cycles holds the job stream for 3 cycles, which bounds it at 42 cycles. At the highest event rate these cycles are made up only when the stream slows. The specification allows 64 such map calls without a pause in the stream (`marker_drops` makes 64), and more can make `o_s_tready` fall. |
+| Coalescer above its cell budget | The register of the bypass operands (363 flops, about 740 cells), which removed the hold miss of the bypass path, puts `tio_coalescer` above its budget of 5,100 cells. The block's total stays within its budget and the 50,000-cell target. |
 | Unit layouts assume a balanced block clock tree | The port budgets count every unit's ports from the median clock latency of its own registers, and allow 40 ps of skew between units. No layout of the whole block builds or checks that tree. |
 | Kernel proof at reduced widths only | `make formal` proves the factorized kernel equal to the direct form at 1-bit levels, 1-bit weights and 3-bit saturation, and the Booth multiplier alone at 8 x 6 bits. Wider kernel proofs ran past 15 minutes without an answer. Full-width correctness rests on the unit test (122,000 outputs checked) and the top-level tests. |
-| Queue manager proof is partly bounded | `make formal` proves by induction that a slot is never pending twice in one core, that resync comes with an all-ones mask and that a granted record carries its slot's latest seq, at two cores and four slots with queues of two and four places. The kept levels, live places, marker discards, seq order and staging progress are checked from reset to 40 cycles (queue of two) and 32 cycles (queue of four), and progress with every staged core granted to 64 cycles. Grant progress is the egress's and is not proved. |
-| A core's queue can starve behind a full-rate job stream on its head slot | A job on a lane's head slot every two cycles (a legal stream of two-event batches on one instrument) holds that lane's stagings for as long as it lasts, because the staging waits for a job on the head slot to fold in first. The core then gets no beat, its queue fills and drops with resync, and delivery resumes as soon as the stream leaves the slot for one job. A lane that drops or restages after every job at the full job rate likewise holds its markers, so the drain holds the next marker and the jobs behind it until the stream pauses. No level is lost without resync, but the wait has no bound while such a stream lasts. Letting the committing job stage the head record it folds into would remove the wait. |
-| Marker entries and the operand ring space | A map call at an idle stream takes an operand ring entry for its markers without the space check that holds events back. Map calls are one at a time and the drain returns marker credits within a few cycles of the last job, so the ring cannot fill this way at the call rate the register sequence allows, but no test or proof bounds it. |
-| Planted fault M006 is killed from a random start only | The matcher's marker valid resetting to one is seen only by `smoke_random_init` and `random_init`, through the drain's credit assertion. No test with a fixed start state resets right after a marker batch. |
+| Queue manager proof is partly bounded | `make formal` proves by induction that a slot is never pending twice in one core, that resync comes with an all-ones mask and that a granted record carries its slot's latest seq, at two cores and four slots with queues of two and four places. The kept levels, live places, marker discards, seq order, staging progress, the head staging bound of four cycles and the marker bound are checked from reset to 40 cycles (queue of two) and 32 cycles (queue of four), and progress with every staged core granted to 64 cycles. The marker bound is proved with markers asking for a gap after 2 cycles instead of 16, so that a whole wait fits the depth. Grant progress is the egress's and is not proved. |
 | Waived planted fault M030 | The descriptor count reset to all ones only moves the point at which an overloaded stream stalls (146 instead of 149 open batches), which the specification leaves free. |
 
-## Layout
+### Layout
 
 `make pnr` lays the block out unit by unit, because the whole block is past
 40,000 cells. Every unit uses the one layout configuration (`syn/config.mk`)
@@ -198,7 +140,7 @@ routed netlist is proved equal to its RTL, and the synthesized netlist of the
 whole block passes `smoke` in simulation and, started from unknown values,
 leaves reset with every control output known.
 
-### Port budgets
+#### Port budgets
 
 A path between two units is timed in two halves, one in each unit's layout.
 `make budgets` (also run by `make pnr`) shares the period at every boundary
@@ -225,27 +167,216 @@ clock pin. When the minimum delays counted from the pin, its layout padded
 every input from another unit by about that much to meet hold, with 16 hold
 buffers on `i_grant_core` alone.
 
-### Results
+#### Results
 
-`make pnr PNR_CORES=6 NPROC=6` on commit 5d85b11 (the release RTL, with the
-final port budgets) gave the figures below in 8 minutes 12 seconds in all. Slacks are the worst at each
-corner. Cells do not count fill and tap cells, and include the hold and
-repair buffers.
+`make pnr PNR_CORES=4 NPROC=4` on commit 2cafb2c (the release RTL) gave the
+figures below, with every unit laid out in the same run. Slacks are the worst
+at each corner. Cells do not count fill and tap cells, and include the hold
+and repair buffers.
 
 | Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes |
 |---|---|---|---|---|---|---|---|---|
-| `tio_matcher` | 4,026 | 0 | 304.3 / 696.3 | 33.3 / 3.0 | 0 | 0 | equal | 0.7 |
-| `tio_egress` | 4,412 | 0 | 155.5 / 568.2 | 39.2 / 4.9 | 0 | 0 | equal | 0.8 |
-| `tio_csr` | 5,190 | 2 | -6.9 / 116.3 | 27.6 / 4.0 | 0 | 0 | equal | 0.8 |
-| `tio_ingress` | 3,960 | 10 | 100.6 / 189.1 | 44.4 / 2.1 | 0 | 0 | equal | 0.9 |
-| `tio_shadow` | 11,578 | 48 | 108.9 / 433.5 | 26.1 / 13.1 | 0 | 0 | equal | 1.3 |
-| `tio_coalescer` | 8,919 | 23 | 4.1 / 78.3 | 17.1 / -7.8 | 0 | 0 | equal | 0.9 |
-| `tio_kernel` | 21,493 | 4 | 125.9 / 329.6 | 38.4 / 8.4 | 0 | 0 | equal | 1.2 |
-| `tio_queue_mgr` | 16,951 | 57 | -35.5 / 292.2 | 30.5 / 6.3 | 0 | 0 | equal | 1.5 |
+| `tio_matcher` | 4,091 | 0 | 272.0 / 676.3 | 33.4 / 3.1 | 0 | 0 | equal | 3.2 |
+| `tio_egress` | 4,550 | 0 | 209.9 / 405.6 | 37.1 / 4.8 | 0 | 0 | equal | 2.7 |
+| `tio_csr` | 5,209 | 2 | 78.1 / 167.0 | 19.3 / 2.7 | 0 | 0 | equal | 3.0 |
+| `tio_ingress` | 4,073 | 10 | 329.3 / 431.5 | 43.1 / 9.8 | 0 | 0 | equal | 2.6 |
+| `tio_shadow` | 12,048 | 48 | 632.1 / 769.6 | 33.9 / 6.3 | 0 | 0 | equal | 4.5 |
+| `tio_coalescer` | 9,819 | 23 | 154.2 / 529.0 | 37.6 / 11.1 | 0 | 0 | equal | 3.7 |
+| `tio_kernel` | 21,417 | 4 | 164.7 / 322.3 | 42.1 / 8.7 | 0 | 0 | equal | 6.1 |
+| `tio_queue_mgr` | 17,375 | 57 | 133.4 / 403.7 | 48.0 / 8.1 | 0 | 0 | equal | 6.1 |
 
 The whole block's synthesized netlist passed `gate_smoke` and
-`gate_reset_from_x`. Three units miss by a few picoseconds, which are listed
-under known issues. The budget step also reports 38 nets from `o_job_bid` of
-the coalescer to the kernel that miss by up to 297 ps on synthesis times.
-Both sides met their budgets after layout (coalescer +4.1 ps, kernel
-+125.9 ps at WC), so these boundaries meet.
+`gate_reset_from_x`. Release 1.0 missed in three units (-35.5 ps of setup at
+WC in the queue manager, -6.9 ps in the register unit and -7.8 ps of hold at
+BC in the coalescer). Release 1.0.1 removes them in the RTL: the egress
+decides the order of the cores from flops before the staged vector arrives,
+the register unit hands the egress the priorities of the next cycle, and the
+coalescer takes its bypass job from registers of the shadow result, which
+costs the one spare cycle of latency (16 cycles). The budget step still
+reports one net from the coalescer to the kernel that misses by 13 ps on
+synthesis times, and both units meet after layout.
+
+## Order-book builder (tio_obb)
+
+The builder keeps every live order of one feed in a two-bank d-left order
+table (32,768 live orders rated), sums the orders into price levels per
+instrument and side (32 stored levels, deeper orders counted), and sends a
+level event in the trigger's format for every change that the top sixteen
+levels of a side see. It takes order messages at one slot every two cycles.
+
+```
+        256-bit AXI4-Stream, one order message per beat, TLAST closes a packet
+                               |
+                    +---------------------+
+                    |  tio_obb_ingress    |  decode and checks, slots,
+                    |  slot scheduler     |  maintenance, credits, sweep
+                    +---------------------+
+                               | one slot every two cycles, ids mixed
+                    +---------------------+      +---------------------+
+                    |  tio_obb_orders     |<---->| valid bits and keys |
+                    |  two-bank d-left    |      | in 256-bucket tiles,|
+                    |  table, clear list  |      | payload, epochs     |
+                    +---------------------+      +---------------------+
+                               | level operation
+                    +---------------------+      +---------------------+
+                    |  tio_obb_levels     |<---->| side rows of 32     |
+                    |  rank, shift, state |      | levels, headers     |
+                    +---------------------+      +---------------------+
+                               | result: event or publish side
+                    +---------------------+
+                    |  tio_obb_egress     |  hold register, FIFO,
+                    |                     |  publish serializer
+                    +---------------------+
+                               |
+        128-bit AXI4-Stream of level events, the trigger's input format
+
+   APB4 ---> tio_obb_csr: control, counters, recovery FIFO and interrupt,
+             book and order read windows
+```
+
+### State
+
+Every unit, message and error rule of the builder's plan is in the RTL and
+tested at the top level, in both simulators, with line and branch coverage,
+cover points, proofs and planted faults in continuous integration. It is not
+yet a release: its layout is not closed and its cell count is above the aim
+(see known issues).
+
+### Features
+
+- 256-bit AXI4-Stream input, one message per beat: ADD, MODIFY, REDUCE,
+  DELETE, CLEAR, PUBLISH and CLEAR_ALL, with 64-bit order ids, 32-bit prices
+  and quantities and 48-bit sequence numbers. Malformed messages are dropped,
+  counted, and still close their packet.
+- Order table of two banks of 4,096 buckets of eight ways, with a Feistel mix
+  of the order id for each bank, the insert rule of the specification, CLEAR
+  by epochs with a clear list of 16 instruments, and a sweep that runs in the
+  bank tiles that message slots leave idle.
+- Level book of 32 levels per instrument side (price, 32-bit quantity, order
+  count), best first, with deep orders counted in the header, exhaustion
+  judged after the whole message, and instrument states unbuilt, marked and
+  posted.
+- 128-bit AXI4-Stream output of level events in message order, TLAST on the
+  last event of each packet, PUBLISH as 32 resync events.
+- APB4 registers: counters of every message and error kind, a recovery
+  request FIFO of 16 instruments with an interrupt, and book and order read
+  windows filled in the slot pipeline. The C register header is
+  `sw/tio_obb_regs.h`.
+
+The specification is `doc/obb_interface.rst`, `doc/obb_design.rst` gives the
+units and the slot schedule, each unit has a page of its own
+(`doc/obb_ingress.rst`, `doc/obb_orders.rst`, `doc/obb_levels.rst`,
+`doc/obb_egress.rst`, `doc/obb_registers.rst`), `doc/obb_model.rst` describes
+the reference model, `doc/obb_verification.rst` the testbench and test plan,
+`doc/obb_formal.rst` the proofs, and `doc/obb_design_review.rst` the review
+findings with the check behind each.
+
+### Measured results
+
+| Figure | Target | Measured | Target that measured it |
+|---|---|---|---|
+| Slot rate, 100,000 random messages, output ready, a CLEAR every 512 slots | one slot every two cycles, no other stall than maintenance slots | 124,395 slots in 248,785 cycles (2.000 cycles a slot) | `make test` (`obb_throughput`) |
+| Latency, handshake of a packet's last message (an ADD at a new best price, idle block) to its beat with TLAST | at most 14 cycles | 9 to 10 cycles, both phases | `make test` (`obb_latency`) |
+| Capacity, 32,768 live orders through 1,000,000 messages of churn | no failed insert | 0 FULL with random ids and with sequential ids | `make test` (`obb_capacity_random`, `obb_capacity_sequential`) |
+| Input hold of a CLEAR in a recovery burst | at most 2 x 4,096 + 64 = 8,256 cycles (specification) | 7,026 cycles (`obb_recovery_burst`), 8,193 cycles (`obb_clear_list`) | `make test` |
+| Window write under full-rate traffic | within 64 cycles | at most 31 cycles | `make test` (`obb_windows_traffic`) |
+| Line and branch coverage of the top-level tests | at least 90 % each | 100.0 % of lines, 99.7 % of branches | `make coverage` |
+| Required cover points | every one hit | 64 of 64 | `make coverage` |
+| Proofs at small sizes, each property also an assertion in the simulator | | 4 of 4 pass: the scheduler's maintenance bound by induction, the egress (11 cycles), order table (17 cycles) and level book (16 cycles) bounded | `make formal` |
+| Planted faults (deliberate test bugs) | 30, at most two waived | 30 rows: 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
+| Standard cells outside the macros, default sizes | below 45,000 | 79,607 (commit 391e751) | `make synth` |
+| Worst setup slack at 2.560 ns | not negative | +1.0 ps (layout estimate) | `make synth` |
+| Macros, default sizes | | 529 macros, 1,284,097 um2, 98.6 % of their bits used | `make synth` |
+
+### Known issues
+
+| Issue | Reason and state |
+|---|---|
+| Standard cells above the aim | After two attempts `make synth` gives 79,607 standard cells against the aim of fewer than 45,000 (the first attempt gave 167,881). The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
+| Layout not closed at reduced sizes | One attempt of `make pnr-obb` (256 instruments and 256 buckets, unit by unit) routed the ingress, order table, egress and register unit with no DRC and equal netlists, but the level book stopped at global routing with congestion around its row register (164 macros), the ingress missed setup by 30.3 ps on the slot's order id bits (since removed by mixing the id in the ingress), and the order table missed by 83.0 ps on its registered `o_op`, which comes from a port budget that the budget synthesis derived from an unbuffered net of 172 loads. The gate-level smoke and reset-from-unknown runs passed. The second attempt on the final RTL has not been run. |
+| Builder proofs mostly bounded | Only the scheduler's maintenance bound is proved by induction. The egress (11 cycles), order table (17 cycles) and level book (16 cycles) are bounded proofs at small sizes with the restrictions listed in the proof page: within those bounds no clear-list entry leaves, no row fills and the egress FIFO does not fill. |
+| A removal that finds no level is not reached at the top level | The specification makes it unreachable from the ports while the order table and the level book agree. The level book's unit test covers it. |
+
+### Layout of the builder
+
+`make pnr-obb`, which `make pnr` also runs after the trigger, lays the
+builder out at reduced memory sizes, 256 instruments and 256 buckets, with
+the same logic widths. The synthesis script gives every module the reduced
+sizes, and `syn/tio_obb_reduced.sv`, a wrapper outside `rtl/`, gives the
+netlist a top of its own for the gate-level runs. At these sizes the builder
+has about 90,000 cells, past 40,000, so it is laid out unit by unit under
+port budgets, as the trigger is, from one configuration
+(`syn/tio_obb_config.mk`) and one set of constraints (`syn/tio_obb.sdc`) at
+2.560 ns, at the WC and BC corners, with separate minimum and maximum delays
+on every port. Each routed netlist is proved equal to its RTL, and the
+synthesized netlist of the reduced block runs `smoke` in the builder's
+testbench and, started from unknown values, must leave reset with every
+control output known.
+
+`make pnr-obb NPROC=3 PNR_CORES=3` on commit 3109601 (before the order table's
+area rework and the move of the id mix into the ingress) gave:
+
+| Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes |
+|---|---|---|---|---|---|---|---|---|
+| `tio_obb_ingress` | 3,108 | 0 | -30.3 / 77.1 | 7.3 / 3.4 | 0 | 0 | equal | 2.5 |
+| `tio_obb_csr` | 4,839 | 0 | 415.6 / 521.5 | 35.8 / 4.2 | 0 | 0 | equal | 3.2 |
+| `tio_obb_egress` | 8,750 | 0 | 497.8 / 601.5 | 40.7 / 4.6 | 0 | 0 | equal | 3.5 |
+| `tio_obb_levels` | 22,612 (synthesis) | 164 | not routed | not routed | | | not run | 32.4 |
+| `tio_obb_orders` | 60,804 | 66 | -83.0 / 197.2 | 14.3 / 0.2 | 0 | 0 | equal | 14.1 |
+
+The netlist of the whole reduced block passed `gate_smoke` and
+`gate_reset_from_x`.
+
+## Repository
+
+| Folder | Contents |
+|---|---|
+| `rtl/` | The trigger, listed by `tio_obt.f` in compile order. `rtl/obb/` holds the builder, listed by `tio_obb.f`. `rtl/ram/` holds the memory wrappers and the simulation models of the macros (`models.f`). |
+| `dv/tb/`, `dv/model/`, `dv/unit/` | The trigger's testbench, C transaction and arbiter models, and unit testbenches |
+| `dv/obb/` | The builder's testbench (`tb/`), C reference model (`model/`), unit testbenches of the order table and the level book (`unit/`) and the chained test with the trigger (`chain/`) |
+| `dv/gate/` | Gate-level runs of both blocks' netlists |
+| `dv/tests/` | Test list of both blocks, the Verilator subset, known failures |
+| `dv/coverage/` | Required cover points and coverage exclusions of each block |
+| `dv/mutants/` | Planted faults (deliberate test bugs) of each block and the proofs of the equivalent ones |
+| `formal/` | Equivalence and property proofs |
+| `syn/` | Timing constraints, port budgets, synthesis and layout settings |
+| `sw/` | C register headers |
+| `scripts/` | Kernel matrix check, mutant draw, coverage and proof runners |
+| `tools/` | Everything that names a particular tool, see `tools/README.rst` |
+
+## Building and testing
+
+The test command is `make lint elab test coverage formal mutants`, which
+`.ci/run` calls after installing the Debian packages it needs. Every target
+covers both blocks.
+
+| Target | What it does |
+|---|---|
+| `make lint` | Lint of each block with every warning enabled |
+| `make elab` | Reads each block for synthesis and fails on any latch, combinational loop, undriven or multiply driven net |
+| `make test` | Self-tests of both reference models, every test of `dv/tests/list.txt` in the simulator, and the tests of `dv/tests/verilator.txt` in Verilator |
+| `make synth` | Synthesis of both blocks at the ASAP7 slow corner with the macros, summaries in `build/synth/summary.txt` and `build/synth_obb/summary.txt` (`make synth-obb` for the builder alone) |
+| `make coverage` | Line and branch coverage of each block's top-level tests in Verilator, and the required cover points |
+| `make formal` | The proofs of `formal/proofs.txt`, side by side on up to `NPROC` cores |
+| `make mutants` | Each planted fault of `dv/mutants/table.csv` and `dv/mutants/obb_table.csv` on a copy of the RTL, against its test |
+| `make budgets` | Port budgets of the trigger's units and the check that they add up at every boundary |
+| `make pnr` | Release layout of the trigger, then of the builder (`make pnr-obb`), per unit at both corners under the port budgets, equivalence of each routed netlist, and runs of the synthesized netlists |
+
+Which tool runs each step, and the versions used, are in `tools/README.rst`.
+
+Continuous integration (`.ci/run`) runs the six stages in a fresh clone and
+prints the wall time of each. On an 8-core machine of the reference kind, a
+run on a clean clone of this release (every stage passing, 24 minutes in all)
+took:
+
+| Stage | Wall time | Aim |
+|---|---|---|
+| `make lint` | 11 s | lint, elaboration and tests within 10 minutes |
+| `make elab` | under 1 s | |
+| `make test` | 580 s | |
+| `make coverage` | 208 s | coverage, proofs and planted faults within 30 minutes |
+| `make formal` | 307 s | |
+| `make mutants` | 349 s | |
+
+On a machine with fewer cores `make test`, `make formal` and `make mutants`
+take longer, since they run their jobs side by side on `NPROC` cores.
