@@ -295,6 +295,9 @@ findings with the check behind each.
 | Standard cells above the aim | After two attempts `make synth` gives 79,607 standard cells against the aim of fewer than 45,000 (the first attempt gave 167,881). The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
 | Layout not closed at reduced sizes | One attempt of `make pnr-obb` (256 instruments and 256 buckets, unit by unit) routed the ingress, order table, egress and register unit with no DRC and equal netlists, but the level book stopped at global routing with congestion around its row register (164 macros), the ingress missed setup by 30.3 ps on the slot's order id bits (since removed by mixing the id in the ingress), and the order table missed by 83.0 ps on its registered `o_op`, which comes from a port budget that the budget synthesis derived from an unbuffered net of 172 loads. The gate-level smoke and reset-from-unknown runs passed. The second attempt on the final RTL has not been run. |
 | Builder proofs mostly bounded | Only the scheduler's maintenance bound is proved by induction. The egress (11 cycles), order table (17 cycles) and level book (16 cycles) are bounded proofs at small sizes with the restrictions listed in the proof page: within those bounds no clear-list entry leaves, no row fills and the egress FIFO does not fill. |
+| Reference model pauses its recovery checks after a pop meets a full-FIFO post try | The model cannot see the cycle of a post try, so when a RECOVERY pop meets a try still in flight that found the FIFO full, it prints a note and stops checking the FIFO, `RECOVERY_LEVEL`, `RECOVERY_OVERFLOW`, the posted bit and `o_irq` until the next CLEAR_ALL or reset. Tests that need these checks pop only when no post can be in flight, and `obb_recovery_meets` checks that case itself. |
+| The chained tests never stall the builder's output | In `chain_feed_1` and `chain_feed_2` the trigger never holds the link, so the builder's output stalls are covered only by the builder's own tests with a stalling sink (`obb_backpressure_random`, `obb_backpressure_long`). |
+| Two order table cases are not observed at the ports | A CLEAR in the cycle in which its list entry leaves (`c_clear_restarts_entry`) is not reached by the top-level tests, and a planted removal of the forwarding of the sweep's write into the next slot's read is not caught, because that slot judges its ways while the entry is still on the list. The forwarding stays in the RTL. |
 | A removal that finds no level is not reached at the top level | The specification makes it unreachable from the ports while the order table and the level book agree. The level book's unit test covers it. |
 
 ### Layout of the builder
