@@ -56,5 +56,7 @@ OBB_PNR_BUDGET_SDC := syn/tio_obb_budget.sdc
 OBB_PNR_CONFIG     := syn/tio_obb_config.mk
 OBB_PNR_PARAMETERS := INSTRUMENTS=256 BUCKETS=256 INIT_DEPTH=256
 
-# Units that make pnr lays out one at a time, smallest first
-OBB_PNR_UNITS ?= tio_obb_ingress tio_obb_csr tio_obb_egress tio_obb_levels tio_obb_orders
+# Units that make pnr lays out one at a time, smallest first. The port
+# budgets always come from every unit, so that OBB_PNR_UNITS can name a few.
+OBB_LAYOUT_UNITS := tio_obb_ingress tio_obb_csr tio_obb_egress tio_obb_levels tio_obb_orders
+OBB_PNR_UNITS ?= $(OBB_LAYOUT_UNITS)
