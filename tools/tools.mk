@@ -88,7 +88,7 @@ OBB_GATE_RUN = python3 tools/run_gate.py --netlist $(OBB_PNR_SYNTH_DIR)/$(OBB_PN
   --tb-drop obb_cover_bind.sv --tb-extra dv/gate/tio_obb_netlist.sv \
   --reset-tb dv/gate/tb_gate_reset_obb.sv --reset-top tb_gate_reset_obb
 OBB_BUDGET_RUN = python3 tools/budgets.py --build $(OBB_BUDGET_DIR) --top $(OBB_PNR_TOP) \
-  --units $(OBB_PNR_UNITS) --filelist $(OBB_PNR_LIST) \
+  --units $(OBB_LAYOUT_UNITS) --filelist $(OBB_PNR_LIST) \
   --sdc $(OBB_PNR_SDC) --analysis-sdc $(OBB_PNR_BUDGET_SDC) \
   --std-libs '$(SYNTH_STD_LIBS)' --macro-libs '$(SYNTH_MACRO_LIBS)' \
   --dont-use '$(SYNTH_DONT_USE)' --reset $(SYNTH_RESET) --jobs $(NPROC) \
