@@ -3,8 +3,9 @@
 
 A list line reads: name filelist top seed [words...]. The words are plusargs
 (+name or +name=value, passed to the simulation), random-init[=MODULE] (the
-module's registers and memories start at random values, tio_obt by default)
-and timeout=SECONDS. Lines ending in .c, .cc or .cpp in a file list are DPI
+module's registers and memories start at random values, tio_obt by default),
+timeout=SECONDS and long (a test of minutes, started ahead of the Verilator
+builds and the other tests so that it does not finish last). Lines ending in .c, .cc or .cpp in a file list are DPI
 sources.
 """
 
@@ -35,7 +36,7 @@ class ListError(Exception):
 
 
 class Test:
-    def __init__(self, name, filelist, top, seed, plusargs, random_module, timeout, line):
+    def __init__(self, name, filelist, top, seed, plusargs, random_module, timeout, long_run, line):
         self.name = name
         self.filelist = filelist
         self.top = top
@@ -43,6 +44,7 @@ class Test:
         self.plusargs = plusargs
         self.random_module = random_module
         self.timeout = timeout
+        self.long_run = long_run
         self.line = line
 
 
@@ -69,6 +71,7 @@ def parse_list(path):
         plusargs = []
         random_module = None
         timeout = DEFAULT_TIMEOUT
+        long_run = False
         for word in words[4:]:
             if word.startswith("+"):
                 plusargs.append(word)
@@ -78,10 +81,12 @@ def parse_list(path):
                 random_module = word.split("=", 1)[1]
             elif re.fullmatch(r"timeout=\d+", word):
                 timeout = int(word.split("=", 1)[1])
+            elif word == "long":
+                long_run = True
             else:
                 raise ListError(f"{path}:{number}: unknown word {word}")
         names.add(name)
-        tests.append(Test(name, filelist, top, int(seed), plusargs, random_module, timeout, number))
+        tests.append(Test(name, filelist, top, int(seed), plusargs, random_module, timeout, long_run, number))
     return tests
 
 
@@ -257,9 +262,12 @@ class Runner:
 
     def run(self, verilator_names):
         with concurrent.futures.ThreadPoolExecutor(max_workers=self.args.jobs) as pool:
+            # Long tests first, then the Verilator builds, whose runs queue
+            # behind them, then the rest
             pending = set()
-            if self.args.simulator in ("poppy", "both"):
-                pending |= {pool.submit(self.run_poppy, test) for test in self.tests}
+            run_poppy = self.args.simulator in ("poppy", "both")
+            if run_poppy:
+                pending |= {pool.submit(self.run_poppy, test) for test in self.tests if test.long_run}
             builds = {}
             if self.args.simulator in ("verilator", "both"):
                 for test in self.tests:
@@ -269,6 +277,8 @@ class Runner:
                     if key not in builds:
                         builds[key] = pool.submit(self.build_verilator, *key)
                         pending.add(builds[key])
+            if run_poppy:
+                pending |= {pool.submit(self.run_poppy, test) for test in self.tests if not test.long_run}
             waiting = {key: [t for t in self.tests if t.name in verilator_names and (t.filelist, t.top) == key]
                        for key in builds}
             while pending:
