@@ -43,6 +43,7 @@ def read_tests(path, filelist, top):
         plusargs = []
         random_init = False
         timeout = DEFAULT_TIMEOUT
+        long_run = False
         for word in words[4:]:
             if word.startswith("+"):
                 plusargs.append(word)
@@ -50,13 +51,17 @@ def read_tests(path, filelist, top):
                 random_init = True
             elif re.fullmatch(r"timeout=\d+", word):
                 timeout = int(word.split("=", 1)[1])
+            elif word == "long":
+                long_run = True
             else:
                 raise CoverageError(f"{path}:{number}: unknown word {word}")
         tests.append({"name": name, "seed": int(seed), "plusargs": plusargs,
-                      "random_init": random_init, "timeout": timeout})
+                      "random_init": random_init, "timeout": timeout, "long": long_run})
     if not tests:
         raise CoverageError(f"no test in {path} runs {filelist} with top {top}")
-    return tests
+
+    # Tests of minutes start first
+    return sorted(tests, key=lambda test: not test["long"])
 
 
 def read_known(path):
