@@ -1,9 +1,9 @@
 Tioga-OBB design review
 =======================
 
-The builder's plan was reviewed before design work by a reviewer who had only
-the requirements, the plan and the trigger's level-event format (first
-review, B1 to B5). When the specification and the design outline had turned
+The first review of the builder's plan (B1 to B5) came before design work and
+read only the requirements, the plan and the trigger's level-event format.
+When the specification and the design outline had turned
 the plan into slots, credits, a clear list of 16 entries and a sweep in idle
 bank tiles, they were reviewed again in the same way, without the RTL (second
 review, R1 to R10). Each finding came with a failing case, and the design
