@@ -1,12 +1,11 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had
-only the requirements and the plan, and read a second time later. The
-restructuring for area (queues and counters in memories, written drops,
-marker credits, unit port budgets) was reviewed in the same way before its
-release. Each finding
-below came with a failing case, and the design takes the fix in the fourth
+The architecture plan was reviewed before design work from the requirements
+and the plan alone, and read a second time later. The restructuring for area
+(queues and counters in memories, written drops, marker credits, unit port
+budgets) was reviewed in the same way before its release. Each finding below
+came with a failing case, and the design takes the fix in the fourth
 column. The last column names the checks that show the fix at work, each with
 the make target that runs it: tests of the test list and the assertions they
 run into (``make test``), proofs of the proof list (``make formal``), cover
