@@ -1,4 +1,6 @@
 rtl/obb/tio_obb_pkg.sv
+rtl/ram/tio_ram_pkg.sv
+rtl/ram/tio_ram_macro.sv
 rtl/ram/tio_ram_1rw.sv
 rtl/ram/tio_ram_1rw_tiles.sv
 rtl/obb/tio_obb_ingress.sv

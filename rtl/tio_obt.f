@@ -1,5 +1,7 @@
 rtl/tio_pkg.sv
 rtl/ram/tio_ram_1r1w.sv
+rtl/ram/tio_ram_pkg.sv
+rtl/ram/tio_ram_macro.sv
 rtl/ram/tio_ram_1rw.sv
 rtl/tio_ingress.sv
 rtl/tio_remap.sv

@@ -27,9 +27,9 @@ bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
-grant: read_slang -DSYNTHESIS -DQM_FORMAL -DQM_GRANT_ALL --top qm_formal -G RING=2 tio_pkg.sv tio_ram_1r1w.sv tio_ram_1rw.sv tio_qm_lane.sv tio_queue_mgr.sv qm_props.sv qm_formal.sv
-ring2: read_slang -DSYNTHESIS -DQM_FORMAL --top qm_formal -G RING=2 tio_pkg.sv tio_ram_1r1w.sv tio_ram_1rw.sv tio_qm_lane.sv tio_queue_mgr.sv qm_props.sv qm_formal.sv
-ring4: read_slang -DSYNTHESIS -DQM_FORMAL --top qm_formal -G RING=4 tio_pkg.sv tio_ram_1r1w.sv tio_ram_1rw.sv tio_qm_lane.sv tio_queue_mgr.sv qm_props.sv qm_formal.sv
+grant: read_slang -DSYNTHESIS -DQM_FORMAL -DQM_GRANT_ALL --top qm_formal -G RING=2 tio_pkg.sv tio_ram_1r1w.sv tio_ram_pkg.sv tio_ram_1rw.sv tio_qm_lane.sv tio_queue_mgr.sv qm_props.sv qm_formal.sv
+ring2: read_slang -DSYNTHESIS -DQM_FORMAL --top qm_formal -G RING=2 tio_pkg.sv tio_ram_1r1w.sv tio_ram_pkg.sv tio_ram_1rw.sv tio_qm_lane.sv tio_queue_mgr.sv qm_props.sv qm_formal.sv
+ring4: read_slang -DSYNTHESIS -DQM_FORMAL --top qm_formal -G RING=4 tio_pkg.sv tio_ram_1r1w.sv tio_ram_pkg.sv tio_ram_1rw.sv tio_qm_lane.sv tio_queue_mgr.sv qm_props.sv qm_formal.sv
 prep -top qm_formal
 memory_map
 opt -fast
@@ -40,6 +40,7 @@ prove: chformal -remove t:$check c:*p_one_pending c:*p_row_resync c:*p_staged_re
 [files]
 rtl/tio_pkg.sv
 rtl/ram/tio_ram_1r1w.sv
+rtl/ram/tio_ram_pkg.sv
 rtl/ram/tio_ram_1rw.sv
 rtl/tio_qm_lane.sv
 rtl/tio_queue_mgr.sv

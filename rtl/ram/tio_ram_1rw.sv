@@ -1,7 +1,9 @@
 // Single-port memory with a read latency of one cycle. A write returns no
 // read data. Arrays over 4,096 bits are tiled onto the library's single-port
 // macros by default, smaller ones are flops.
-module tio_ram_1rw #(
+module tio_ram_1rw
+  import tio_ram_pkg::*;
+#(
   parameter int unsigned DEPTH = 64,
   parameter int unsigned WIDTH = 32,
   parameter int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
@@ -15,42 +17,8 @@ module tio_ram_1rw #(
   output logic [ WIDTH-1:0] o_rdata
 );
 
-  // Macro kinds
-  localparam int unsigned NUM_KINDS = 4;
-  localparam int unsigned KIND_512X8 = 0;
-  localparam int unsigned KIND_256X32 = 1;
-  localparam int unsigned KIND_256X64 = 2;
-  localparam int unsigned KIND_32X46 = 3;
-
-  // Macro shapes and areas in square microns, scaled by 1,000, from the
-  // library's Liberty files. The areas only steer the choice of tiles.
-  localparam int unsigned KIND_ADDR_W[NUM_KINDS] = '{9, 8, 8, 5};
-  localparam int unsigned KIND_DATA_W[NUM_KINDS] = '{8, 32, 64, 46};
-  localparam int unsigned KIND_AREA[NUM_KINDS] = '{171993, 343985, 687971, 61810};
-
-  function automatic int unsigned ceil_div(input int unsigned a, input int unsigned b);
-    return (a + b - 1) / b;
-  endfunction
-
-  // Every tile is one kind, the one with the least total area
-  function automatic int unsigned best_kind();
-    int unsigned best;
-    int unsigned best_area;
-    int unsigned area;
-    best = 0;
-    best_area = '1;
-    for (int unsigned kind = 0; kind < NUM_KINDS; kind++) begin
-      area = ceil_div(DEPTH, 1 << KIND_ADDR_W[kind]) * ceil_div(WIDTH, KIND_DATA_W[kind]) *
-          KIND_AREA[kind];
-      if (area < best_area) begin
-        best = kind;
-        best_area = area;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned KIND = best_kind();
+  // Every macro is one kind, the one with the least total area
+  localparam int unsigned KIND = best_kind(DEPTH, WIDTH, ANY_ROWS);
   localparam int unsigned TILE_ADDR_W = KIND_ADDR_W[KIND];
   localparam int unsigned TILE_DATA_W = KIND_DATA_W[KIND];
   localparam int unsigned ROWS = ceil_div(DEPTH, 1 << TILE_ADDR_W);
@@ -96,43 +64,16 @@ module tio_ram_1rw #(
       assign row_rdata[row] = rdata[WIDTH-1:0];
 
       for (genvar col = 0; col < COLS; col++) begin : g_col
-        if (KIND == KIND_512X8) begin : g_512x8
-          fakeram_512x8 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(addr),
-            .wd_in  (wdata[col*TILE_DATA_W+:TILE_DATA_W]),
-            .rd_out (rdata[col*TILE_DATA_W+:TILE_DATA_W])
-          );
-        end else if (KIND == KIND_256X32) begin : g_256x32
-          fakeram7_256x32 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(addr),
-            .wd_in  (wdata[col*TILE_DATA_W+:TILE_DATA_W]),
-            .rd_out (rdata[col*TILE_DATA_W+:TILE_DATA_W])
-          );
-        end else if (KIND == KIND_256X64) begin : g_256x64
-          fakeram_256x64 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(addr),
-            .wd_in  (wdata[col*TILE_DATA_W+:TILE_DATA_W]),
-            .rd_out (rdata[col*TILE_DATA_W+:TILE_DATA_W])
-          );
-        end else if (KIND == KIND_32X46) begin : g_32x46
-          fakeram_32x46 u_macro (
-            .clk    (i_clk),
-            .ce_in  (ce),
-            .we_in  (i_we),
-            .addr_in(addr),
-            .wd_in  (wdata[col*TILE_DATA_W+:TILE_DATA_W]),
-            .rd_out (rdata[col*TILE_DATA_W+:TILE_DATA_W])
-          );
-        end
+        tio_ram_macro #(
+          .KIND(KIND)
+        ) u_macro (
+          .i_clk  (i_clk),
+          .i_en   (ce),
+          .i_we   (i_we),
+          .i_addr (addr),
+          .i_wdata(wdata[col*TILE_DATA_W+:TILE_DATA_W]),
+          .o_rdata(rdata[col*TILE_DATA_W+:TILE_DATA_W])
+        );
       end
     end
 

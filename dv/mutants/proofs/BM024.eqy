@@ -8,7 +8,7 @@
 # index. The whole level book splits into some 46,000 partitions, far more
 # than the runner's time-out allows.
 [gold]
-read_slang -D SYNTHESIS --ignore-assertions --blackboxed-module fakeram7_2048x39 gold/rtl/obb/tio_obb_pkg.sv gold/rtl/obb/tio_obb_levels_pkg.sv gold/rtl/ram/models/tio_model_sram.sv gold/rtl/ram/models/fakeram7_2048x39.sv gold/rtl/ram/tio_ram_1rw_tiles.sv gold/rtl/obb/tio_obb_row_update.sv gold/rtl/obb/tio_obb_levels.sv --top tio_obb_levels
+read_slang -D SYNTHESIS --ignore-assertions --blackboxed-module fakeram7_2048x39 gold/rtl/obb/tio_obb_pkg.sv gold/rtl/obb/tio_obb_levels_pkg.sv gold/rtl/ram/models/tio_model_sram.sv gold/rtl/ram/models/fakeram7_2048x39.sv gold/rtl/ram/tio_ram_pkg.sv gold/rtl/ram/tio_ram_macro.sv gold/rtl/ram/tio_ram_1rw_tiles.sv gold/rtl/obb/tio_obb_row_update.sv gold/rtl/obb/tio_obb_levels.sv --top tio_obb_levels
 prep -top tio_obb_levels
 memory_map
 expose -input tio_obb_levels/w:copy_levels_r tio_obb_levels/w:copy_side_r tio_obb_levels/w:copy_unbuilt_r tio_obb_levels/w:copy_marked_r tio_obb_levels/w:copy_posted_r
@@ -17,7 +17,7 @@ delete tio_obb_levels/t:fakeram7_2048x39
 opt_clean -purge
 
 [gate]
-read_slang -D SYNTHESIS --ignore-assertions --blackboxed-module fakeram7_2048x39 gate/rtl/obb/tio_obb_pkg.sv gate/rtl/obb/tio_obb_levels_pkg.sv gate/rtl/ram/models/tio_model_sram.sv gate/rtl/ram/models/fakeram7_2048x39.sv gate/rtl/ram/tio_ram_1rw_tiles.sv gate/rtl/obb/tio_obb_row_update.sv gate/rtl/obb/tio_obb_levels.sv --top tio_obb_levels
+read_slang -D SYNTHESIS --ignore-assertions --blackboxed-module fakeram7_2048x39 gate/rtl/obb/tio_obb_pkg.sv gate/rtl/obb/tio_obb_levels_pkg.sv gate/rtl/ram/models/tio_model_sram.sv gate/rtl/ram/models/fakeram7_2048x39.sv gate/rtl/ram/tio_ram_pkg.sv gate/rtl/ram/tio_ram_macro.sv gate/rtl/ram/tio_ram_1rw_tiles.sv gate/rtl/obb/tio_obb_row_update.sv gate/rtl/obb/tio_obb_levels.sv --top tio_obb_levels
 prep -top tio_obb_levels
 memory_map
 expose -input tio_obb_levels/w:copy_levels_r tio_obb_levels/w:copy_side_r tio_obb_levels/w:copy_unbuilt_r tio_obb_levels/w:copy_marked_r tio_obb_levels/w:copy_posted_r

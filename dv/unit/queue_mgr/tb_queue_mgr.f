@@ -1,6 +1,8 @@
 --timescale 1ps/1ps
 rtl/tio_pkg.sv
 rtl/ram/tio_ram_1r1w.sv
+rtl/ram/tio_ram_pkg.sv
+rtl/ram/tio_ram_macro.sv
 rtl/ram/tio_ram_1rw.sv
 rtl/ram/models/tio_model_regfile.sv
 rtl/ram/models/tio_model_sram.sv

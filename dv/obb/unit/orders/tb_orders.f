@@ -1,5 +1,7 @@
 --timescale 1ps/1ps
 rtl/obb/tio_obb_pkg.sv
+rtl/ram/tio_ram_pkg.sv
+rtl/ram/tio_ram_macro.sv
 rtl/ram/tio_ram_1rw.sv
 rtl/ram/tio_ram_1rw_tiles.sv
 -f rtl/ram/models.f
