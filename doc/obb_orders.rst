@@ -331,7 +331,9 @@ every tile, and the sweep's write data is eight bits wide.
 
 The tiled wrapper builds every tile from the one-port macro kind whose total
 area is least among the kinds that are at least as deep as a tile, and from
-flops when the whole array has 4,096 bits or less. A tile's read data holds
+flops when the whole array has 4,096 bits or less. A caller can name another
+kind of ``tio_ram_pkg`` with the parameter ``MACRO_KIND``. Both one-port
+wrappers take the kinds, their areas and the choice from that package. A tile's read data holds
 its last read while the tile is idle. A write leaves it undefined until the
 tile's next read (X in the macro models), so a read word must be taken in the
 cycle after its read. No write mask exists, so a slot always writes the whole

@@ -524,8 +524,6 @@ Lines that no test can reach are excluded with their reason in
 
    * - Lines
      - Reason
-   * - ``ceil_div`` and ``best_kind`` of both RAM wrappers
-     - Constant functions, run only during elaboration
    * - ``tile_of`` of the bucket bank
      - The branch on the tile count is fixed by the parameters, and
        Verilator does not count an if arm that returns from a function,
