@@ -89,8 +89,8 @@ model-test:
 synth: sources
 	$(SYNTH_RUN)
 	$(OBB_SYNTH_RUN)
-	status=0; { $(SYNTH_REPORT); } || status=$$?; \
-	{ $(OBB_SYNTH_REPORT); } || status=$$?; exit $$status
+	status=0; ( $(SYNTH_REPORT) ) || status=$$?; \
+	( $(OBB_SYNTH_REPORT) ) || status=$$?; exit $$status
 
 synth-obb: sources
 	$(OBB_SYNTH_RUN)
