@@ -13,6 +13,7 @@ dv/obb/tb/tio_obb_tb_apb_if.sv
 dv/obb/tb/tio_obb_tb_msg_if.sv
 dv/obb/tb/tio_obb_tb_event_if.sv
 dv/obb/tb/tio_obb_tb_pkg.sv
+dv/obb/tb/tio_obb_tb_tests.sv
 dv/obb/chain/tio_chain_pkg.sv
 dv/obb/chain/tb_chain.sv
 dv/obb/model/tio_obb_model.c

@@ -12,6 +12,8 @@ module tb_chain;
   localparam longint unsigned CYCLE_LIMIT = 3_000_000;
   localparam int unsigned DRAIN_CREDITS = 2048;
   localparam int unsigned PARTIAL_STROBE = 32'h10;
+  localparam int unsigned HOLD_STEPS = 500;
+  localparam int unsigned HOLD_MESSAGES = 4000;
   localparam longint unsigned MIN_LINK_EVENTS = 2000;
   localparam longint unsigned MIN_TRIGGER_BEATS = 100;
   localparam int unsigned MIN_BUILDER_CHECKS = 2000;
@@ -134,10 +136,8 @@ module tb_chain;
                          link_axis.tdata[63:32], link_axis.tdata[31:0], 32'(link_axis.tlast));
       note_link(cycle, link_axis.tdata, link_axis.tlast);
     end
-    if (rst_n === 1'b1 && link_axis.tvalid === 1'b1 && link_axis.tready !== 1'b1) begin
-      link_stalls++;
-    end
     if (rst_n === 1'b1) begin
+      note_ready(link_axis.tvalid === 1'b1, link_axis.tready === 1'b1);
       tio_obb_model_irq(cycle, 32'(irq));
     end
 
@@ -184,18 +184,27 @@ module tb_chain;
     tio_tb_pkg::cycle_count = cycle + 1;
   end
 
-  // Test
+  // Test: books (default), hold or errors
   initial begin
     env                    builder;
     tio_tb_pkg::apb_master trigger;
     tio_tb_pkg::beat_sink  sink;
-    chain_test             test;
+    chain_base             test;
+    chain_test             books;
+    chain_error_test       errors;
+    string                 name;
+    string                 why;
     int unsigned           value;
     int unsigned           builder_errors;
     int unsigned           builder_checks;
     int unsigned           trigger_errors;
     int unsigned           trigger_checks;
     int unsigned           testbench_errors;
+    bit                    test_ok;
+
+    if (!$value$plusargs("TEST=%s", name)) begin
+      name = "books";
+    end
 
     // The builder's env is used for its bus master, message driver and
     // message builders only. Its event sink is never started, because the
@@ -203,13 +212,37 @@ module tb_chain;
     builder = new(ctl, obb_apb, msg_axis, link_axis);
     trigger = new(obt_apb);
     sink    = new(beat_axis);
-    test    = new(builder, trigger, sink);
-    if ($value$plusargs("steps=%d", value)) begin
-      test.steps = value;
-    end
-    builder.msgs.gap_percent = 15;
-    builder.msgs.gap_max     = 5;
-    sink.ready_percent       = 85;
+    case (name)
+      "books", "hold": begin
+        books = new(builder, trigger, sink);
+        if ($value$plusargs("steps=%d", value)) begin
+          books.steps = value;
+        end
+        if (name == "hold") begin
+          books.add_stream();
+          books.steps         = HOLD_STEPS;
+          books.quiet_every   = HOLD_STEPS;
+          books.hold_steps    = '{HOLD_STEPS / 5};
+          books.hold_ready    = '{85, 30};
+          books.hold_messages = HOLD_MESSAGES;
+          if ($value$plusargs("hold_messages=%d", value)) begin
+            books.hold_messages = value;
+          end
+        end
+        builder.msgs.gap_percent = 15;
+        builder.msgs.gap_max     = 5;
+        sink.ready_percent       = 85;
+        test                     = books;
+      end
+      "errors": begin
+        errors             = new(builder, trigger, sink);
+        sink.ready_percent = 80;
+        test               = errors;
+      end
+      default: begin
+        $fatal(1, "ERROR no chained test named %s", name);
+      end
+    endcase
 
     ctl.rst_n <= 1'b0;
     builder.apb.start();
@@ -243,34 +276,25 @@ module tb_chain;
     trigger_errors   = tio_tb_pkg::tio_model_errors();
     trigger_checks   = tio_tb_pkg::tio_model_checks();
     testbench_errors = sv_errors + tio_tb_pkg::sv_errors;
-    $display("chain: %0d messages, %0d level events in %0d packets, %0d cycles with the link held by the trigger, %0d trigger beats, %0d cycles",
-             accept_count, link_events, link_packets, link_stalls, trigger_beats, cycle_count);
-    $display("chain: feed of %0d adds, %0d modifies, %0d reduces (%0d over), %0d deletes, %0d lost deletes, %0d sweeps, %0d snapshots, %0d malformed packet ends",
-             test.feed.adds, test.feed.modifies, test.feed.reduces, test.feed.reduces_over,
-             test.feed.deletes, test.feed.lost, test.feed.sweeps, test.feed.snapshots,
-             test.feed.malformed_closes);
-    $display("chain: %0d quiet points, %0d sides compared (%0d levels, %0d filled, %0d sides with 32 levels, %0d with deep orders), %0d skipped as unbuilt or marked, %0d recoveries, %0d recovery entries popped, %0d instruments moved to a fresh slot",
-             test.quiet_points, test.sides_compared, test.levels_compared, test.levels_filled,
-             test.sides_full, test.sides_deep, test.sides_skipped, test.recoveries, test.popped,
-             test.moves);
-    $display("chain: builder counters MALFORMED %0d, NOT_FOUND %0d, REDUCE_OVER %0d, NO_LEVEL %0d, OVERFLOW %0d, EXHAUSTED %0d, RECOVERY_OVERFLOW %0d",
-             test.counts[CNT_MALFORMED], test.counts[CNT_NOT_FOUND], test.counts[CNT_REDUCE_OVER],
-             test.counts[CNT_NO_LEVEL], test.counts[CNT_OVERFLOW], test.counts[CNT_EXHAUSTED],
-             test.counts[CNT_RECOVERY_OVERFLOW]);
+    $display("chain %s: %0d messages, %0d level events in %0d packets, %0d trigger beats, %0d cycles",
+             name, accept_count, link_events, link_packets, trigger_beats, cycle_count);
+    $display("chain: link held by the trigger in %0d cycles (%0.2f %% of the cycles out of reset), longest stall %0d cycles",
+             link_stalls, 100.0 * real'(link_stalls) / real'(cycle_count - RESET_CYCLES),
+             stall_longest);
+    test.report();
     $display("chain: builder model %0d checks %0d errors, trigger model %0d checks %0d errors, %0d testbench errors",
              builder_checks, builder_errors, trigger_checks, trigger_errors, testbench_errors);
+    test_ok = test.passed(why);
     if (builder_errors == 0 && trigger_errors == 0 && testbench_errors == 0 &&
         builder_checks >= MIN_BUILDER_CHECKS && trigger_checks >= MIN_TRIGGER_CHECKS &&
-        link_events >= MIN_LINK_EVENTS && trigger_beats >= MIN_TRIGGER_BEATS &&
-        test.sides_compared >= test.instrs.size() && test.edge_done) begin
+        link_events >= MIN_LINK_EVENTS && trigger_beats >= MIN_TRIGGER_BEATS && test_ok) begin
       $display("TEST PASSED");
       $finish;
     end else begin
-      $display("ERROR chain failed: %0d builder model errors, %0d trigger model errors, %0d testbench errors, %0d of %0d builder checks, %0d of %0d trigger checks, %0d of %0d level events, %0d of %0d trigger beats, %0d sides compared, MODIFY across a level %s",
-               builder_errors, trigger_errors, testbench_errors, builder_checks,
+      $display("ERROR chain %s failed: %0d builder model errors, %0d trigger model errors, %0d testbench errors, %0d of %0d builder checks, %0d of %0d trigger checks, %0d of %0d level events, %0d of %0d trigger beats%s",
+               name, builder_errors, trigger_errors, testbench_errors, builder_checks,
                MIN_BUILDER_CHECKS, trigger_checks, MIN_TRIGGER_CHECKS, link_events,
-               MIN_LINK_EVENTS, trigger_beats, MIN_TRIGGER_BEATS, test.sides_compared,
-               test.edge_done ? "done" : "not done");
+               MIN_LINK_EVENTS, trigger_beats, MIN_TRIGGER_BEATS, why);
       $fatal(1, "ERROR chain test failed");
     end
   end

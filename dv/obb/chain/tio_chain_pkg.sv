@@ -1,4 +1,4 @@
-// Order feed, trigger set-up and book comparison of the chained testbench
+// Order feeds, trigger set-up and book comparison of the chained testbench
 package tio_chain_pkg;
   timeunit 1ps;
   timeprecision 1ps;
@@ -24,11 +24,34 @@ package tio_chain_pkg;
   localparam int unsigned FREE_SLOTS = 300;
   localparam logic [tio_pkg::MASK_W-1:0] ALL_LEVELS = '1;
 
+  // Hold stretches
+  localparam int unsigned STREAM_FIRST = 3000;
+  localparam int unsigned STREAM_SIZE = 40;
+  localparam int unsigned SPARE_INSTR = 4000;
+  localparam int unsigned DROP_CORE = 7;
+  localparam int unsigned RESTAGE_CORE = 6;
+
+  // Feed with injected errors
+  localparam int unsigned ERROR_FIRST = 10;
+  localparam int unsigned ERROR_COUNT = 8;
+  localparam int unsigned ERROR_STEPS = 6000;
+  localparam int unsigned ERROR_CREDITS = 2048;
+
   // Link log, written by the monitor in tb_chain
   longint unsigned link_events;
   longint unsigned link_packets;
   longint unsigned trigger_beats;
   longint unsigned link_stalls;
+  longint unsigned stall_run;
+  longint unsigned stall_longest;
+  bit              hold_window;
+  longint unsigned window_cycles;
+  longint unsigned window_stalls;
+  longint unsigned window_longest;
+  longint unsigned window_fast;
+  longint unsigned last_link_cycle;
+  bit              last_link_close;
+  int unsigned     last_link_instr;
   int unsigned     resyncs[int unsigned];
   bit              watch_on;
   int unsigned     watch_instr;
@@ -55,6 +78,37 @@ package tio_chain_pkg;
     end
     if (watch_on && instr == watch_instr) begin
       watched.push_back(beat);
+    end
+
+    // One-event batches of two instruments in consecutive cycles
+    if (hold_window && last && last_link_close && cycle == last_link_cycle + 1 &&
+        instr != last_link_instr) begin
+      window_fast++;
+    end
+    last_link_cycle = cycle;
+    last_link_close = last;
+    last_link_instr = instr;
+  endfunction
+
+  // Every cycle out of reset. A stall is a cycle with an event on the link
+  // that the trigger does not take.
+  function automatic void note_ready(
+    input bit valid,
+    input bit ready
+  );
+    if (valid && !ready) begin
+      link_stalls++;
+      stall_run++;
+      stall_longest = stall_run > stall_longest ? stall_run : stall_longest;
+    end else begin
+      stall_run = 0;
+    end
+    if (hold_window) begin
+      window_cycles++;
+      if (valid && !ready) begin
+        window_stalls++;
+        window_longest = stall_run > window_longest ? stall_run : window_longest;
+      end
     end
   endfunction
 
@@ -452,32 +506,27 @@ package tio_chain_pkg;
     endfunction
   endclass
 
-  // Chained test
-  class chain_test;
+  // Book comparison and recovery, shared by every chained test
+  class chain_base;
     env                    e;
     tio_tb_pkg::apb_master trigger;
     tio_tb_pkg::beat_sink  sink;
-    chain_feed             feed;
     int unsigned           instrs[$];
+    int unsigned           stream[$];
     int unsigned           slot_of[int unsigned];
-    int unsigned           steps;
-    int unsigned           quiet_every;
-    int unsigned           burst_start;
-    int unsigned           next_slot;
-    int unsigned           moves;
-    bit                    traffic_done;
+    bit                    stream_due;
 
     int unsigned           quiet_points;
     int unsigned           sides_compared;
     int unsigned           sides_skipped;
     int unsigned           sides_full;
     int unsigned           sides_deep;
+    int unsigned           stream_sides;
     int unsigned           levels_compared;
     int unsigned           levels_filled;
     int unsigned           mismatches;
     int unsigned           recoveries;
     int unsigned           popped;
-    bit                    edge_done;
     int unsigned           counts[NUM_COUNTERS];
 
     function new(
@@ -488,98 +537,26 @@ package tio_chain_pkg;
       this.e       = e;
       this.trigger = trigger;
       this.sink    = sink;
-      feed         = new(e);
-      steps        = 6000;
-      quiet_every  = 1000;
-      burst_start  = 3000;
-      next_slot    = FREE_SLOTS;
-      for (int unsigned index = 0; index < POOL_SIZE; index++) begin
-        feed.pool.push_back((167 * index + 3) % TB_INSTRUMENTS);
-        instrs.push_back(feed.pool[index]);
-      end
-      instrs.push_back(EDGE_INSTR);
-      foreach (instrs[index]) begin
-        slot_of[instrs[index]] = (37 * index + 5) % tio_pkg::NUM_SLOTS;
-      end
     endfunction
 
-    // Trigger set-up
-    task automatic setup_trigger();
-      int unsigned slot;
-
-      trigger.kernel(0, 64, 32, 16, 8, 4);
-      trigger.kernel(1, 256, -128, 0, 0, 0);
-      trigger.kernel(2, -3, 7, -11, 13, -17);
-      foreach (instrs[index]) begin
-        trigger.map(instrs[index], slot_of[instrs[index]], index % 3);
-      end
-      foreach (instrs[index]) begin
-        slot = slot_of[instrs[index]];
-        trigger.subscribe(0, slot, ALL_LEVELS, 0, 0, 1);
-        if (index % 2 == 0) begin
-          trigger.subscribe(1, slot, 32'h0007_0007, 1, 0, 3);
-        end
-        trigger.subscribe(2, slot, '0, 2, 200_000, 2);
-        if (index % 3 == 0) begin
-          trigger.subscribe(3, slot, 32'h0000_FFFF, 4, 0, 0);
-        end
-      end
-      for (int unsigned core = 0; core < 4; core++) begin
-        trigger.credit(core, 64);
-      end
+    virtual task automatic run();
     endtask
 
-    function automatic bit slot_used(input int unsigned slot);
-      foreach (slot_of[instr]) begin
-        if (slot_of[instr] == slot) begin
-          return 1'b1;
-        end
-      end
-      return 1'b0;
+    // Sends the held message of the feed
+    virtual function void close_feed();
     endfunction
 
-    // Moves an instrument of the pool to a fresh slot of the trigger while
-    // the feed runs. The fresh row is empty and takes the events that follow
-    // the map call's batch boundary, so a PUBLISH of the built instrument
-    // must bring the row back in line with the builder's book.
-    task automatic move_instrument();
-      int unsigned instr;
-      int unsigned slot;
+    // CLEAR, the book again and PUBLISH
+    virtual function void recover(input int unsigned instr);
+    endfunction
 
-      instr = feed.pool[$urandom_range(feed.pool.size() - 1, 0)];
-      while (slot_used(next_slot)) begin
-        next_slot = (next_slot + 1) % tio_pkg::NUM_SLOTS;
-      end
-      slot      = next_slot;
-      next_slot = (next_slot + 1) % tio_pkg::NUM_SLOTS;
-      trigger.subscribe(0, slot, ALL_LEVELS, 0, 0, 1);
-      trigger.map(instr, slot, moves % 3);
-      slot_of[instr] = slot;
-      feed.publish(instr);
-      moves++;
-    endtask
+    virtual function bit passed(output string why);
+      why = "";
+      return 1'b1;
+    endfunction
 
-    task automatic credit_loop();
-      while (!traffic_done) begin
-        e.cycles($urandom_range(80, 20));
-        trigger.credit($urandom_range(3, 0), $urandom_range(16, 1));
-      end
-    endtask
-
-    // First PUBLISH of every instrument
-    task automatic build_books();
-      foreach (feed.pool[index]) begin
-        if (index % 2 == 0) begin
-          feed.seed_book(feed.pool[index], $urandom_range(200, 80));
-        end else begin
-          feed.publish(feed.pool[index]);
-          feed.close();
-        end
-        e.msgs.wait_below(32);
-      end
-      feed.publish(EDGE_INSTR);
-      feed.close();
-    endtask
+    virtual function void report();
+    endfunction
 
     // Builder's window against the trigger model's row
     task automatic compare_side(
@@ -639,26 +616,45 @@ package tio_chain_pkg;
       end
     endtask
 
+    // The stream instruments are compared apart, right after a stretch that
+    // held the link. They are never marked, so a skipped side is a fault.
     task automatic compare_books(
       input  string       where,
       output int unsigned marked[$]
     );
-      bit flag;
+      int unsigned books[$];
+      int unsigned skipped;
+      bit          flag;
 
       marked = {};
-      foreach (instrs[index]) begin
+      if (stream_due) begin
+        books = stream;
+      end else begin
+        books = instrs;
+      end
+      foreach (books[index]) begin
         for (int unsigned side = 0; side < 2; side++) begin
-          compare_side(instrs[index], side_e'(side), where, flag);
-          if (flag && (marked.size() == 0 || marked[$] != instrs[index])) begin
-            marked.push_back(instrs[index]);
+          skipped = sides_skipped;
+          compare_side(books[index], side_e'(side), where, flag);
+          if (stream_due) begin
+            if (sides_skipped != skipped) begin
+              fail($sformatf("%s: stream instrument %0d side %0d is unbuilt or marked", where,
+                             books[index], side));
+            end else begin
+              stream_sides++;
+            end
+          end
+          if (flag && (marked.size() == 0 || marked[$] != books[index])) begin
+            marked.push_back(books[index]);
           end
         end
       end
+      stream_due = 1'b0;
     endtask
 
     // Wait for a quiet block
     task automatic quiet();
-      feed.close();
+      close_feed();
       e.settle();
       e.cycles(QUIET_CYCLES);
     endtask
@@ -683,8 +679,196 @@ package tio_chain_pkg;
         again[marked[index]] = 1'b1;
       end
       foreach (again[instr]) begin
-        feed.snapshot(instr);
+        recover(instr);
         recoveries++;
+      end
+    endtask
+
+    function automatic void report_books();
+      $display("chain: %0d quiet points, %0d sides compared (%0d levels, %0d filled, %0d sides with 32 levels, %0d with deep orders, %0d of stream instruments), %0d skipped as unbuilt or marked, %0d recoveries, %0d recovery entries popped",
+               quiet_points, sides_compared, levels_compared, levels_filled, sides_full,
+               sides_deep, stream_sides, sides_skipped, recoveries, popped);
+      $display("chain: builder counters MALFORMED %0d, NOT_FOUND %0d, REDUCE_OVER %0d, NO_LEVEL %0d, OVERFLOW %0d, EXHAUSTED %0d, RECOVERY_OVERFLOW %0d",
+               counts[CNT_MALFORMED], counts[CNT_NOT_FOUND], counts[CNT_REDUCE_OVER],
+               counts[CNT_NO_LEVEL], counts[CNT_OVERFLOW], counts[CNT_EXHAUSTED],
+               counts[CNT_RECOVERY_OVERFLOW]);
+    endfunction
+  endclass
+
+  // Random feed with the book comparison, the MODIFY across a level and,
+  // with hold set, stretches in which the trigger holds the link
+  class chain_test extends chain_base;
+    chain_feed             feed;
+    int unsigned           steps;
+    int unsigned           quiet_every;
+    int unsigned           burst_start;
+    int unsigned           next_slot;
+    int unsigned           moves;
+    bit                    traffic_done;
+    bit                    edge_done;
+
+    bit                    hold;
+    int unsigned           hold_steps[$];
+    int unsigned           hold_ready[$];
+    int unsigned           hold_messages;
+    int unsigned           spare_slots[2];
+    int unsigned           spare_at;
+    bit                    calls_stop;
+    bit                    calls_running;
+    int unsigned           map_calls;
+    int unsigned           rmap_checks;
+    int unsigned           stream_messages;
+    int unsigned           stream_publishes;
+    int unsigned           bursts;
+    int unsigned           drops;
+    longint unsigned       burst_cycles;
+    longint unsigned       burst_stalls;
+    longint unsigned       burst_longest;
+    longint unsigned       burst_fast;
+
+    function new(
+      input env                    e,
+      input tio_tb_pkg::apb_master trigger,
+      input tio_tb_pkg::beat_sink  sink
+    );
+      super.new(e, trigger, sink);
+      feed        = new(e);
+      steps       = 6000;
+      quiet_every = 1000;
+      burst_start = 3000;
+      next_slot   = FREE_SLOTS;
+      for (int unsigned index = 0; index < POOL_SIZE; index++) begin
+        feed.pool.push_back((167 * index + 3) % TB_INSTRUMENTS);
+        instrs.push_back(feed.pool[index]);
+      end
+      instrs.push_back(EDGE_INSTR);
+      foreach (instrs[index]) begin
+        slot_of[instrs[index]] = (37 * index + 5) % tio_pkg::NUM_SLOTS;
+      end
+    endfunction
+
+    virtual function void close_feed();
+      feed.close();
+    endfunction
+
+    virtual function void recover(input int unsigned instr);
+      feed.snapshot(instr);
+    endfunction
+
+    // Stream instruments and the two slots of the moving instrument take the
+    // next places of the slot sequence of the pool
+    function automatic void add_stream();
+      int unsigned index;
+
+      hold  = 1'b1;
+      index = instrs.size();
+      for (int unsigned count = 0; count < STREAM_SIZE; count++) begin
+        stream.push_back(STREAM_FIRST + count);
+        slot_of[STREAM_FIRST+count] = (37 * index + 5) % tio_pkg::NUM_SLOTS;
+        index++;
+      end
+      for (int unsigned place = 0; place < 2; place++) begin
+        spare_slots[place] = (37 * index + 5) % tio_pkg::NUM_SLOTS;
+        index++;
+      end
+    endfunction
+
+    // Trigger set-up
+    task automatic setup_trigger();
+      int unsigned slot;
+
+      trigger.kernel(0, 64, 32, 16, 8, 4);
+      trigger.kernel(1, 256, -128, 0, 0, 0);
+      trigger.kernel(2, -3, 7, -11, 13, -17);
+      foreach (instrs[index]) begin
+        trigger.map(instrs[index], slot_of[instrs[index]], index % 3);
+      end
+      foreach (instrs[index]) begin
+        slot = slot_of[instrs[index]];
+        trigger.subscribe(0, slot, ALL_LEVELS, 0, 0, 1);
+        if (index % 2 == 0) begin
+          trigger.subscribe(1, slot, 32'h0007_0007, 1, 0, 3);
+        end
+        trigger.subscribe(2, slot, '0, 2, 200_000, 2);
+        if (index % 3 == 0) begin
+          trigger.subscribe(3, slot, 32'h0000_FFFF, 4, 0, 0);
+        end
+      end
+
+      // Stream slots
+      foreach (stream[index]) begin
+        slot = slot_of[stream[index]];
+        trigger.map(stream[index], slot, index % 3);
+        trigger.subscribe(0, slot, ALL_LEVELS, 0, 0, 1);
+        trigger.subscribe(DROP_CORE, slot, ALL_LEVELS, 0, 0, 0);
+        trigger.subscribe(RESTAGE_CORE, slot, ALL_LEVELS, 3, 0, 2);
+      end
+      if (hold) begin
+        trigger.map(SPARE_INSTR, spare_slots[0], 0);
+      end
+
+      for (int unsigned core = 0; core < 4; core++) begin
+        trigger.credit(core, 64);
+      end
+    endtask
+
+    function automatic bit slot_used(input int unsigned slot);
+      if (hold && (slot == spare_slots[0] || slot == spare_slots[1])) begin
+        return 1'b1;
+      end
+      foreach (slot_of[instr]) begin
+        if (slot_of[instr] == slot) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
+    // Moves an instrument of the pool to a fresh slot of the trigger while
+    // the feed runs. The fresh row is empty and takes the events that follow
+    // the map call's batch boundary, so a PUBLISH of the built instrument
+    // must bring the row back in line with the builder's book.
+    task automatic move_instrument();
+      int unsigned instr;
+      int unsigned slot;
+
+      instr = feed.pool[$urandom_range(feed.pool.size() - 1, 0)];
+      while (slot_used(next_slot)) begin
+        next_slot = (next_slot + 1) % tio_pkg::NUM_SLOTS;
+      end
+      slot      = next_slot;
+      next_slot = (next_slot + 1) % tio_pkg::NUM_SLOTS;
+      trigger.subscribe(0, slot, ALL_LEVELS, 0, 0, 1);
+      trigger.map(instr, slot, moves % 3);
+      slot_of[instr] = slot;
+      feed.publish(instr);
+      moves++;
+    endtask
+
+    task automatic credit_loop();
+      while (!traffic_done) begin
+        e.cycles($urandom_range(80, 20));
+        trigger.credit($urandom_range(3, 0), $urandom_range(16, 1));
+      end
+    endtask
+
+    // First PUBLISH of every instrument
+    task automatic build_books();
+      foreach (feed.pool[index]) begin
+        if (index % 2 == 0) begin
+          feed.seed_book(feed.pool[index], $urandom_range(200, 80));
+        end else begin
+          feed.publish(feed.pool[index]);
+          feed.close();
+        end
+        e.msgs.wait_below(32);
+      end
+      feed.publish(EDGE_INSTR);
+      feed.close();
+      foreach (stream[index]) begin
+        feed.publish(stream[index]);
+        feed.close();
+        e.msgs.wait_below(32);
       end
     endtask
 
@@ -827,6 +1011,175 @@ package tio_chain_pkg;
       edge_done = 1'b1;
     endtask
 
+    // One message of the stream, each with exactly one event. A stream book
+    // holds a few orders within six ticks of its mid price, so every change
+    // is in the top sixteen levels, and one PUBLISH in 64 sends its 32
+    // resync events back to back.
+    function automatic void stream_step(input int unsigned instr);
+      live_order_t     order;
+      longint unsigned order_id;
+      int unsigned     mid;
+      int unsigned     qty;
+
+      stream_messages++;
+      if ($urandom_range(63, 0) == 0) begin
+        void'(e.send(e.make(MSG_PUBLISH, instr, side_e'($urandom_range(1, 0)),
+                            {$urandom, $urandom}, $urandom, $urandom), 1'b1, 0));
+        stream_publishes++;
+        return;
+      end
+      if (feed.live(instr) < 4 || (feed.live(instr) < 12 && $urandom_range(1, 0) == 0)) begin
+        mid         = 50_000 + 100 * instr;
+        order.instr = instr;
+        order.side  = side_e'($urandom_range(1, 0));
+        order.price = order.side == SIDE_BID ? mid - 1 - $urandom_range(5, 0) :
+                                               mid + 1 + $urandom_range(5, 0);
+        order.qty   = $urandom_range(500, 1);
+        order_id    = feed.new_id();
+        void'(e.send(e.make(MSG_ADD, instr, order.side, order_id, order.price, order.qty), 1'b1, 0));
+        feed.track(order_id, order);
+        return;
+      end
+      order_id = feed.pick(instr);
+      order    = feed.orders[order_id];
+      if (order.qty > 1 && $urandom_range(2, 0) == 0) begin
+        qty = $urandom_range(order.qty - 1, 1);
+        void'(e.send(e.make(MSG_REDUCE, instr, side_e'($urandom_range(1, 0)), order_id, $urandom,
+                            qty), 1'b1, 0));
+        feed.orders[order_id].qty = order.qty - qty;
+      end else begin
+        void'(e.send(e.make(MSG_DELETE, instr, side_e'($urandom_range(1, 0)), order_id, $urandom,
+                            $urandom), 1'b1, 0));
+        feed.forget(order_id);
+      end
+    endfunction
+
+    // Map calls back to back, each moving the spare instrument between its
+    // two slots, which gives a leave and an enter marker. Every fourth call
+    // reads the reverse map of both slots.
+    task automatic call_loop();
+      logic [APB_DATA_W-1:0] value;
+      int unsigned           kset;
+
+      calls_running = 1'b1;
+      trigger.wait_map_idle();
+      while (!calls_stop) begin
+        spare_at ^= 1;
+        kset = map_calls % 3;
+        trigger.write_ok(tio_pkg::REG_MAP_CMD,
+                         tio_tb_pkg::map_cmd(1'b1, SPARE_INSTR, spare_slots[spare_at], kset));
+        trigger.wait_map_idle();
+        map_calls++;
+        if (map_calls % 4 == 0) begin
+          trigger.read_ok(tio_tb_pkg::rmap_reg(spare_slots[spare_at]), value);
+          if (value[31] !== 1'b1 || value[11:0] !== 12'(SPARE_INSTR) || value[18:16] !== 3'(kset)) begin
+            fail($sformatf("RMAP of slot %0d reads 0x%08h after map(%0d, %0d, %0d)",
+                           spare_slots[spare_at], value, SPARE_INSTR, spare_slots[spare_at], kset));
+          end
+          trigger.read_ok(tio_tb_pkg::rmap_reg(spare_slots[spare_at^1]), value);
+          if (value[31] !== 1'b0) begin
+            fail($sformatf("RMAP of slot %0d reads 0x%08h after its instrument moved",
+                           spare_slots[spare_at^1], value));
+          end
+          rmap_checks++;
+        end
+      end
+      calls_running = 1'b0;
+    endtask
+
+    // One stretch of the stream. The drop core has no credit and is
+    // subscribed to the stream's slots, which one-message packets visit in
+    // turn at full rate, so it drops a record on every job, and the map
+    // calls then hold the trigger's job stream until its input fills. The
+    // stretch is split evenly among the i_m_tready shares of hold_ready.
+    task automatic hold_burst();
+      logic [APB_DATA_W-1:0] value;
+      int unsigned           drops_before;
+      int unsigned           saved_gap;
+      int unsigned           saved_ready;
+      int unsigned           calls_before;
+      int unsigned           messages_before;
+      int unsigned           phase;
+      int unsigned           marked[$];
+      longint unsigned       start;
+      longint unsigned       phase_stalls[$];
+
+      feed.close();
+      trigger.read_ok(tio_tb_pkg::core_reg(DROP_CORE, tio_pkg::CORE_DROPS), value);
+      drops_before = value;
+      trigger.credit(RESTAGE_CORE, hold_messages / 2);
+      saved_gap          = e.msgs.gap_percent;
+      saved_ready        = sink.ready_percent;
+      e.msgs.gap_percent = 0;
+      sink.ready_percent = hold_ready[0];
+      calls_before       = map_calls;
+      messages_before    = stream_messages;
+      window_cycles      = 0;
+      window_stalls      = 0;
+      window_longest     = 0;
+      window_fast        = 0;
+      start              = cycle_count;
+      hold_window        = 1'b1;
+      calls_stop         = 1'b0;
+      fork
+        call_loop();
+      join_none
+
+      phase = 0;
+      for (int unsigned index = 0; index < hold_messages; index++) begin
+        if (index * hold_ready.size() / hold_messages != phase) begin
+          phase_stalls.push_back(window_stalls);
+          phase++;
+          sink.ready_percent = hold_ready[phase];
+        end
+        stream_step(stream[index % stream.size()]);
+        if (index % 32 == 31) begin
+          e.msgs.wait_below(16);
+        end
+      end
+      e.msgs.wait_idle();
+      calls_stop = 1'b1;
+      while (calls_running) begin
+        e.cycles(1);
+      end
+      e.settle();
+      hold_window = 1'b0;
+      phase_stalls.push_back(window_stalls);
+
+      e.msgs.gap_percent = saved_gap;
+      sink.ready_percent = saved_ready;
+      trigger.read_ok(tio_tb_pkg::core_reg(DROP_CORE, tio_pkg::CORE_DROPS), value);
+      drops         += value - drops_before;
+      burst_cycles  += window_cycles;
+      burst_stalls  += window_stalls;
+      burst_fast    += window_fast;
+      burst_longest  = window_longest > burst_longest ? window_longest : burst_longest;
+      $display("chain: hold stretch %0d, %0d messages in %0d cycles, %0d map calls, %0d drops of core %0d, link held %0d cycles (%0.1f %%), longest stall %0d cycles, %0d one-event batches of two instruments in consecutive cycles",
+               bursts, stream_messages - messages_before, window_cycles, map_calls - calls_before,
+               value - drops_before, DROP_CORE, window_stalls,
+               100.0 * real'(window_stalls) / real'(window_cycles == 0 ? 1 : window_cycles),
+               window_longest, window_fast);
+      foreach (phase_stalls[index]) begin
+        $display("chain: hold stretch %0d, i_m_tready %0d %%, link held %0d cycles", bursts,
+                 hold_ready[index], phase_stalls[index] - (index == 0 ? 0 : phase_stalls[index-1]));
+      end
+      bursts++;
+
+      // Stream books against the trigger's rows
+      quiet();
+      stream_due = 1'b1;
+      compare_books($sformatf("after hold stretch %0d", bursts - 1), marked);
+    endtask
+
+    function automatic bit hold_step(input int unsigned step);
+      foreach (hold_steps[index]) begin
+        if (hold_steps[index] == step) begin
+          return 1'b1;
+        end
+      end
+      return 1'b0;
+    endfunction
+
     task automatic run();
       int unsigned saved_mean;
       int unsigned saved_gap;
@@ -854,6 +1207,9 @@ package tio_chain_pkg;
           feed.packet_mean   = saved_mean;
           e.msgs.gap_percent = saved_gap;
         end
+        if (hold && hold_step(step)) begin
+          hold_burst();
+        end
         feed.step();
         if (step % 64 == 63) begin
           e.msgs.wait_below(32);
@@ -873,6 +1229,120 @@ package tio_chain_pkg;
       e.read_counters(counts);
       traffic_done = 1'b1;
     endtask
+
+    virtual function bit passed(output string why);
+      why = "";
+      if (sides_compared < instrs.size()) begin
+        why = {why, $sformatf(", %0d sides compared", sides_compared)};
+      end
+      if (!edge_done) begin
+        why = {why, ", MODIFY across a level not done"};
+      end
+      if (hold) begin
+        if (bursts != hold_steps.size()) begin
+          why = {why, $sformatf(", %0d of %0d hold stretches run", bursts, hold_steps.size())};
+        end
+        if (stream_sides != 2 * stream.size() * bursts) begin
+          why = {why, $sformatf(", %0d stream sides compared", stream_sides)};
+        end
+        if (drops == 0) begin
+          why = {why, $sformatf(", core %0d never dropped a record in a hold stretch", DROP_CORE)};
+        end
+        if (burst_stalls == 0) begin
+          why = {why, ", the trigger never held the link in a hold stretch"};
+        end
+      end
+      return why == "";
+    endfunction
+
+    virtual function void report();
+      $display("chain: feed of %0d adds, %0d modifies, %0d reduces (%0d over), %0d deletes, %0d lost deletes, %0d sweeps, %0d snapshots, %0d malformed packet ends, %0d instruments moved to a fresh slot",
+               feed.adds, feed.modifies, feed.reduces, feed.reduces_over, feed.deletes,
+               feed.lost, feed.sweeps, feed.snapshots, feed.malformed_closes, moves);
+      report_books();
+      if (hold) begin
+        $display("chain: %0d hold stretches, %0d stream messages (%0d PUBLISH), %0d map calls, %0d reverse map checks, %0d drops of core %0d, link held %0d of %0d cycles (%0.1f %%), longest stall %0d cycles, %0d one-event batches of two instruments in consecutive cycles",
+                 bursts, stream_messages, stream_publishes, map_calls, rmap_checks, drops,
+                 DROP_CORE, burst_stalls, burst_cycles,
+                 100.0 * real'(burst_stalls) / real'(burst_cycles == 0 ? 1 : burst_cycles),
+                 burst_longest, burst_fast);
+      end
+    endfunction
+  endclass
+
+  // The builder's random feed with injected errors on eight instruments,
+  // then a snapshot of every marked one and a comparison of all their books
+  class chain_error_test extends chain_base;
+    tio_obb_tb_test_pkg::feed traffic;
+    int unsigned              final_sides;
+
+    function new(
+      input env                    e,
+      input tio_tb_pkg::apb_master trigger,
+      input tio_tb_pkg::beat_sink  sink
+    );
+      super.new(e, trigger, sink);
+      traffic = new(e, ERROR_FIRST, ERROR_COUNT);
+      for (int unsigned index = 0; index < ERROR_COUNT; index++) begin
+        instrs.push_back(ERROR_FIRST + index);
+        slot_of[ERROR_FIRST+index] = index;
+      end
+    endfunction
+
+    virtual function void close_feed();
+      traffic.flush();
+    endfunction
+
+    virtual function void recover(input int unsigned instr);
+      traffic.snapshot(instr);
+    endfunction
+
+    task automatic run();
+      int unsigned marked[$];
+      int unsigned sides_before;
+
+      // One kernel set, core 0 subscribed to every level
+      trigger.kernel(0, 1, 2, 3, 4, 5);
+      foreach (instrs[index]) begin
+        trigger.map(instrs[index], slot_of[instrs[index]], 0);
+        trigger.subscribe(0, slot_of[instrs[index]], ALL_LEVELS, 0, 0, 0);
+      end
+      trigger.credit(0, ERROR_CREDITS);
+
+      traffic.snapshot_permille = 0;
+      traffic.build_all();
+      traffic.error_percent = 1;
+      for (int unsigned round = 0; round < ERROR_STEPS / 500; round++) begin
+        traffic.run(500);
+        trigger.credit(0, ERROR_CREDITS);
+      end
+      traffic.flush();
+      e.settle();
+
+      // Snapshots of every posted or marked instrument, then every side
+      // must be built, unmarked and equal to the trigger's row
+      quiet_point("after the feed");
+      quiet();
+      sides_before = sides_compared;
+      compare_books("after the snapshots", marked);
+      final_sides = sides_compared - sides_before;
+      e.read_counters(counts);
+    endtask
+
+    virtual function bit passed(output string why);
+      why = "";
+      if (final_sides != 2 * instrs.size()) begin
+        why = $sformatf(", %0d of %0d sides compared after the snapshots", final_sides,
+                        2 * instrs.size());
+      end
+      return why == "";
+    endfunction
+
+    virtual function void report();
+      $display("chain: feed of %0d messages on %0d instruments with injected errors",
+               traffic.messages, ERROR_COUNT);
+      report_books();
+    endfunction
   endclass
 
 endpackage

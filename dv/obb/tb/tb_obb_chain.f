@@ -1,21 +1,0 @@
---timescale 1ps/1ps
-+incdir+dv/obb/tb
-+incdir+dv/tb
--f rtl/tio_obt.f
--f rtl/tio_obb.f
--f rtl/ram/models.f
-dv/tb/tio_tb_ctl_if.sv
-dv/tb/tio_tb_apb_if.sv
-dv/tb/tio_tb_axis_if.sv
-dv/tb/tio_tb_pkg.sv
-dv/obb/tb/tio_obb_tb_ctl_if.sv
-dv/obb/tb/tio_obb_tb_apb_if.sv
-dv/obb/tb/tio_obb_tb_msg_if.sv
-dv/obb/tb/tio_obb_tb_event_if.sv
-dv/obb/tb/tio_obb_tb_pkg.sv
-dv/obb/tb/tio_obb_tb_tests.sv
-dv/obb/tb/tb_obb_chain.sv
-dv/obb/model/tio_obb_model.c
-dv/obb/model/tio_obb_model_book.c
-dv/model/tio_model.c
-dv/model/tio_arb_model.c
