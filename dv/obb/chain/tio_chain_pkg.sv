@@ -49,6 +49,7 @@ package tio_chain_pkg;
   longint unsigned window_stalls;
   longint unsigned window_longest;
   longint unsigned window_fast;
+  longint unsigned window_first;
   longint unsigned last_link_cycle;
   bit              last_link_close;
   int unsigned     last_link_instr;
@@ -106,6 +107,7 @@ package tio_chain_pkg;
     if (hold_window) begin
       window_cycles++;
       if (valid && !ready) begin
+        window_first = window_stalls == 0 ? window_cycles : window_first;
         window_stalls++;
         window_longest = stall_run > window_longest ? stall_run : window_longest;
       end
@@ -716,6 +718,8 @@ package tio_chain_pkg;
     bit                    calls_stop;
     bit                    calls_running;
     int unsigned           map_calls;
+    int unsigned           calls_from;
+    int unsigned           calls_to_stall;
     int unsigned           rmap_checks;
     int unsigned           stream_messages;
     int unsigned           stream_publishes;
@@ -1070,6 +1074,9 @@ package tio_chain_pkg;
                          tio_tb_pkg::map_cmd(1'b1, SPARE_INSTR, spare_slots[spare_at], kset));
         trigger.wait_map_idle();
         map_calls++;
+        if (window_stalls != 0 && calls_to_stall == 0) begin
+          calls_to_stall = map_calls - calls_from;
+        end
         if (map_calls % 4 == 0) begin
           trigger.read_ok(tio_tb_pkg::rmap_reg(spare_slots[spare_at]), value);
           if (value[31] !== 1'b1 || value[11:0] !== 12'(SPARE_INSTR) || value[18:16] !== 3'(kset)) begin
@@ -1113,11 +1120,14 @@ package tio_chain_pkg;
       e.msgs.gap_percent = 0;
       sink.ready_percent = hold_ready[0];
       calls_before       = map_calls;
+      calls_from         = map_calls;
+      calls_to_stall     = 0;
       messages_before    = stream_messages;
       window_cycles      = 0;
       window_stalls      = 0;
       window_longest     = 0;
       window_fast        = 0;
+      window_first       = 0;
       start              = cycle_count;
       hold_window        = 1'b1;
       calls_stop         = 1'b0;
@@ -1159,6 +1169,8 @@ package tio_chain_pkg;
                value - drops_before, DROP_CORE, window_stalls,
                100.0 * real'(window_stalls) / real'(window_cycles == 0 ? 1 : window_cycles),
                window_longest, window_fast);
+      $display("chain: hold stretch %0d, first stall in cycle %0d of the stretch, after %0d map calls",
+               bursts, window_first, calls_to_stall);
       foreach (phase_stalls[index]) begin
         $display("chain: hold stretch %0d, i_m_tready %0d %%, link held %0d cycles", bursts,
                  hold_ready[index], phase_stalls[index] - (index == 0 ? 0 : phase_stalls[index-1]));
