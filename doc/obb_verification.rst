@@ -109,29 +109,46 @@ against the example of the specification, builds an x with the wanted bank
 the id when its bank 1 bucket matches as well (one try in 4,096). The
 model's bucket helper must give the same buckets for every id.
 
-The chained testbench ``tb_obb_chain`` feeds the builder's event stream straight
-into the trigger ``tio_obt``. Each block has its own model, the builder's
-through the calls above and the trigger's through its own contract, and the
-trigger's instruments are mapped and subscribed over APB as in the trigger's
-tests. The test passes only when both models found no error.
-
 Chained test with the trigger
 -----------------------------
 
-The builder's output is meant to be the trigger's input, so ``tb_chain``
-connects them directly. ``o_m_tvalid``, ``o_m_tdata`` and ``o_m_tlast`` of
-``tio_obb`` drive the trigger's ``i_s_tvalid``, ``i_s_tdata`` and
-``i_s_tlast``, and the trigger's ``o_s_tready`` drives the builder's
-``i_m_tready``. Both blocks use their default sizes and share one clock and
-one reset. The testbench reuses the builder's ``env`` for its bus master,
-message driver and message builders (its event sink is never started), and
-the trigger's ``apb_master`` and ``beat_sink``.
+The builder's output is meant to be the trigger's input, so the chained
+testbench ``tb_chain`` connects them directly. ``o_m_tvalid``, ``o_m_tdata``
+and ``o_m_tlast`` of ``tio_obb`` drive the trigger's ``i_s_tvalid``,
+``i_s_tdata`` and ``i_s_tlast``, and the trigger's ``o_s_tready`` drives the
+builder's ``i_m_tready``. Nothing else sits on the link, so the builder's
+output stalls only when the trigger holds it. Both blocks use their default
+sizes and share one clock and one reset. The testbench reuses the builder's
+``env`` for its bus master, message driver and message builders (its event
+sink is never started), and the trigger's ``apb_master`` and ``beat_sink``.
 
 One monitor calls both reference models, each in the order of its own
 contract. A handshake on the link is passed to ``tio_obb_model_beat`` and to
 ``tio_model_event`` in the same cycle. The builder's model then checks every
 event the builder sends, and the trigger's model checks every delivery beat
 the trigger makes from those events. Neither model knows of the other.
+
+The stimulus is chosen with ``+TEST``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 24 60
+
+   * - ``+TEST``
+     - Tests
+     - Stimulus
+   * - ``books`` (default)
+     - ``chain_feed_1``, ``chain_feed_2``
+     - The chained feed on 16 instruments with book comparisons, moves to
+       fresh slots and the MODIFY across a level
+   * - ``hold``
+     - ``chain_hold``
+     - The same in 500 steps, with a stretch of 4,000 messages in which the
+       trigger holds the link
+   * - ``errors``
+     - ``obb_chain``
+     - The random feed of the builder's testbench with injected errors on
+       eight instruments, then recovery and a book comparison
 
 Book comparison
 ~~~~~~~~~~~~~~~
@@ -270,20 +287,102 @@ No resync event of the instrument may appear, ``BOOK_INFO`` must show
 N = 16, D = 2, built and not marked on both sides, and both rows must match
 the trigger's before and after the MODIFYs.
 
+Feed with injected errors
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``obb_chain`` runs the ``feed`` class of the builder's testbench on
+instruments 10 to 17, which the trigger maps to slots 0 to 7 with one kernel
+set. Core 0 is subscribed to every level of them and gets 2,048 credits
+every 500 steps, and ``i_m_tready`` is high in 80 % of cycles. After a
+PUBLISH of every instrument, 6,000 steps run with 1 % injected errors and no
+snapshots, so most instruments end marked. The test then pops the recovery
+FIFO and sends a snapshot for every instrument that was posted or found
+marked, and once the block is quiet all 16 sides must be built, unmarked and
+equal to the trigger's rows.
+
+The trigger holding the link
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The Tioga-OBT interface specification lets ``o_s_tready`` fall in the
+following cases only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cause
+     - In the chained test
+   * - Reset and the sweep of 512 cycles after it
+     - Not reachable. Both blocks share the reset, and the builder's own
+       sweep keeps the link idle for 4,096 cycles.
+   * - Internal buffers nearly full, from a stream outside the rate target
+       (more than one slot per two events in a 256-cycle window)
+     - One-message packets on different instruments give one slot per
+       event, but the builder starts at most one slot every two cycles, and
+       the trigger took such streams without a stall in every run without
+       map calls. After a stall, the builder's output FIFO sends them in
+       consecutive cycles, one slot per cycle.
+   * - Internal buffers nearly full, from more than 64 map calls without a
+       pause in the stream, under a core that drops or restages a record
+       after every job
+     - Driven by ``chain_hold``, as described below.
+
+Delivery back-pressure (``i_m_tready`` and credits) is not among them,
+because a full queue drops its oldest record instead, and neither are
+register accesses, whose wait states the specification keeps apart from the
+stream. Both still run during the stretch, because they make cores drop.
+
+``chain_hold`` runs the chained feed for 500 steps, followed by one quiet
+point and the MODIFY across a level. At step 100 it sends 4,000 messages on
+40 more instruments (3,000 to 3,039) in turn, each message in a packet of
+its own and without idle cycles. Each message has exactly one event. A stream book holds 4 to 12 orders within six ticks of its mid price,
+so every ADD, DELETE and partial REDUCE changes one of its top levels, and
+one message in 64 is a PUBLISH, whose 32 resync events leave back to back.
+The trigger thus sees one job every two cycles, on 40 slots in turn.
+
+* Core 7 is subscribed to every level of the 40 slots and has no credit.
+  Its queue is full after 33 jobs, and from then on it drops a record on
+  every job.
+* Core 6 is subscribed to them with credit for 2,000 beats, and restages
+  after each grant.
+* A second thread makes map calls back to back. Each moves instrument 4,000
+  between two free slots, which gives a leave and an enter marker, and
+  every fourth call reads ``RMAP`` of both slots and checks the move.
+* ``i_m_tready`` is high in 85 % of cycles for the first 2,000 messages and
+  in 30 % for the rest, and the credit writes to cores 0 to 3 go on.
+
+Once the builder's model owes no event, both sides of the 40 stream
+instruments are compared with the trigger's rows. Their books are never
+marked, so a side found unbuilt or marked fails the test.
+
+The monitor counts the cycles out of reset in which ``o_m_tvalid`` is high
+and ``o_s_tready`` low, and the longest run of them, over the whole test and
+within the stretch (from its first message until the builder's model owes no
+event). It also counts the one-event batches of two instruments whose
+handshakes fall in consecutive cycles. ``chain_hold`` fails if the link was
+never held in the stretch, if core 7 dropped no record there, or if a
+stream side was not compared.
+
 Pass condition and results
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ``TEST PASSED`` is printed when neither model and neither testbench package
 reported an error, the builder's model made at least 2,000 checks and the
-trigger's at least 100, at least 2,000 events crossed the link, the trigger
-delivered at least 100 beats, at least 17 sides were compared, and the
-directed case ran. The link also carries assertions for the AXI4-Stream hold
-rule and for known values. Each run takes about half a minute to a minute in the simulator,
-and ``chain_feed_1`` also runs in Verilator.
+trigger's at least 100, at least 2,000 events crossed the link and the
+trigger delivered at least 100 beats. The chained feed must also have
+compared at least 17 sides and run the directed case, and ``obb_chain`` must
+have compared all 16 sides after its snapshots. The link carries assertions
+for the AXI4-Stream hold rule, which ``chain_hold`` exercises in every stall
+cycle, and for known values. ``chain_feed_1``,
+``chain_hold`` and ``obb_chain`` also run in Verilator, from one build.
+
+The figures below were taken with ``make test TESTS="chain_feed_1
+chain_feed_2 obb_chain chain_hold" NPROC=2`` in the simulator. Link held
+counts the stall cycles over the whole test.
 
 .. list-table::
    :header-rows: 1
-   :widths: 16 12 12 12 12 12 12 12
+   :widths: 16 10 10 10 10 10 10 10 14
 
    * - Test
      - Messages
@@ -293,33 +392,86 @@ and ``chain_feed_1`` also runs in Verilator.
      - Sides with deep orders
      - ``EXHAUSTED``
      - Recoveries
+     - Link held, longest stall (cycles)
    * - ``chain_feed_1``
      - 11,290
      - 7,718
-     - 5,663
+     - 5,665
      - 306
      - 66
      - 57
      - 21
-   * - ``chain_feed_2``
-     - 10,043
-     - 7,362
-     - 5,301
-     - 308
-     - 95
      - 0
-     - 18
+   * - ``chain_feed_2``
+     - 10,127
+     - 7,380
+     - 4,874
+     - 310
+     - 90
+     - 10
+     - 17
+     - 0
+   * - ``chain_hold``
+     - 6,127
+     - 8,612
+     - 3,092
+     - 246
+     - 46
+     - 0
+     - 2
+     - 2,604, 18
+   * - ``obb_chain``
+     - 6,120
+     - 6,926
+     - 4,492
+     - 16
+     - 0
+     - 0
+     - 8
+     - 0
 
-The trigger never held the link (``o_s_tready`` low while ``o_m_tvalid`` is
-high) in either run, even in the stretch of one-message packets. We put this
-down to the builder starting at most one slot every two cycles, each with at
-most one event, outside a PUBLISH. Output stalls of the builder are
-therefore covered by its own tests, not here.
+In ``chain_hold`` the stretch took 10,571 cycles, and the trigger held the
+link in 2,604 of them (24.6 %), at most 18 cycles at a time. The first stall
+came in cycle 1,524 of the stretch, during the 110th map call, past the 64
+calls of the specification. Of the stall cycles, 939 fell in the half with
+``i_m_tready`` at 85 % and 1,665 in the half at 30 %. The stretch made 622
+map calls, core 7 dropped 3,769 records, and 2,117 one-event batches of two
+instruments crossed the link in consecutive cycles. Outside the stretch, and
+in the other three tests, the link was never held, even in the stretch of
+one-message packets of ``chain_feed_1`` and ``chain_feed_2``. The Verilator
+run of ``chain_hold`` draws other random values and held the link in 1,958
+of 10,151 cycles (19.3 %), all of them in the half at 30 %.
 
-To check that the comparison can fail, a copy of the testbench turned one
-insert at level 2 of instrument 3 into an update on the trigger's side only.
-Both models stayed silent, as expected, and the comparison reported the
-instrument at the next quiet point.
+Each run takes half a minute to a minute in the simulator. In ``obb_chain``
+all eight instruments were marked or posted at the end of the feed, so its
+16 sides were compared after the snapshots only.
+
+Checks of the checks
+~~~~~~~~~~~~~~~~~~~~
+
+Each check below was made to fail on a copy of the testbench, with the
+design unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Fault in the copy
+     - Outcome
+   * - The first insert at level 2 of instrument 3 passed to the trigger's
+       model as an update (``chain_feed_1``)
+     - The trigger's model reported 25 beats of the instrument. The
+       comparison found the rows equal at the next quiet point, because
+       later events had rewritten them by then.
+   * - Every update of a stream instrument that follows a stall cycle
+       passed to the trigger's model with one more lot (``chain_hold``, 177
+       events)
+     - The trigger's model reported the kernel outputs of core 6's beats,
+       and the comparison after the stretch reported 13 stream sides.
+   * - The map-call thread makes no call (``chain_hold``)
+     - The same stream ran without a single stall cycle, with core 7
+       dropping on every job, and the test failed on a link that was never
+       held.
 
 Test plan
 ---------
@@ -438,7 +590,9 @@ finding of the design review, named in the last column.
        full each try is either posted or counted, never both.
      - B2
    * - ``chain``
-     - The builder's stream into the trigger, both models.
+     - The builder's random feed with injected errors into the trigger, both
+       models, snapshots and a book comparison (see Chained test with the
+       trigger).
      -
 
 ``NO_LEVEL`` has no directed test. A live order is either in a stored level
