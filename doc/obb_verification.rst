@@ -440,11 +440,14 @@ instruments crossed the link in consecutive cycles. Outside the stretch, and
 in the other three tests, the link was never held, even in the stretch of
 one-message packets of ``chain_feed_1`` and ``chain_feed_2``. The Verilator
 run of ``chain_hold`` draws other random values and held the link in 1,958
-of 10,151 cycles (19.3 %), all of them in the half at 30 %.
+of 10,151 cycles (19.3 %), all of them in the half at 30 %. Seeds 4 and 5,
+run apart from the list, held it in 31.3 % and 33.8 % of their stretches,
+at most 20 cycles at a time.
 
-Each run takes half a minute to a minute in the simulator. In ``obb_chain``
-all eight instruments were marked or posted at the end of the feed, so its
-16 sides were compared after the snapshots only.
+Each run takes under a minute in the simulator, ``chain_hold`` about as long
+as ``obb_chain``. In ``obb_chain`` all eight instruments were marked or
+posted at the end of the feed, so its 16 sides were compared after the
+snapshots only.
 
 Checks of the checks
 ~~~~~~~~~~~~~~~~~~~~
@@ -466,11 +469,12 @@ design unchanged.
    * - Every update of a stream instrument that follows a stall cycle
        passed to the trigger's model with one more lot (``chain_hold``, 177
        events)
-     - The trigger's model reported the kernel outputs of core 6's beats,
-       and the comparison after the stretch reported 13 stream sides.
+     - The trigger's model reported wrong kernel outputs in core 6's
+       beats, and the comparison after the stretch reported 13 stream
+       sides.
    * - The map-call thread makes no call (``chain_hold``)
-     - The same stream ran without a single stall cycle, with core 7
-       dropping on every job, and the test failed on a link that was never
+     - The same stream ran without a single stall cycle while core 7
+       dropped 3,897 records, and the test failed on a link that was never
        held.
 
 Test plan
