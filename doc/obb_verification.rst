@@ -440,7 +440,8 @@ instruments crossed the link in consecutive cycles. Outside the stretch, and
 in the other three tests, the link was never held, even in the stretch of
 one-message packets of ``chain_feed_1`` and ``chain_feed_2``. The Verilator
 run of ``chain_hold`` draws other random values and held the link in 1,958
-of 10,151 cycles (19.3 %), all of them in the half at 30 %. Seeds 4 and 5,
+of 10,151 cycles (19.3 %), all of them in the half at 30 %, where the first
+stall came after 327 map calls. Seeds 4 and 5,
 run apart from the list, held it in 31.3 % and 33.8 % of their stretches,
 at most 20 cycles at a time.
 
