@@ -36,12 +36,15 @@ What the model keeps
        only by the level operations of the specification, never rebuilt
        from the orders.
    * - Instrument state
-     - The unbuilt, marked and posted bits.
-   * - Recovery FIFO
-     - The predicted entries, each with the index of the message that
-       posted it.
+     - The unbuilt and marked bits.
+   * - Recovery states
+     - Every state of the recovery FIFO that some order of post tries and
+       pops allows: the entries, each with the index of the message that
+       posted it, the posted bits and the ``RECOVERY_OVERFLOW`` count, with
+       the post operations still in flight (see Recovery and interrupt).
    * - Counters
-     - All 17, plus a copy taken before each of the last 4,096 messages.
+     - The other 16, plus a copy taken before each of the last 4,096
+       messages.
    * - Events
      - The queue of events owed, and the event held for an open packet.
    * - Undo records
@@ -55,10 +58,12 @@ would show there.
 Messages and events
 -------------------
 
-Each message runs slot by slot as the specification describes. A post into
-the recovery FIFO is tried at the end of every slot of a marked and unposted
-instrument: one slot for ADD, REDUCE and DELETE, two for MODIFY and PUBLISH,
-none for CLEAR, CLEAR_ALL and malformed messages. Exhaustion is judged in the
+Each message runs slot by slot as the specification describes. Every slot
+that ends with its instrument marked adds a post try to the recovery states:
+one slot for ADD, REDUCE and DELETE, two for MODIFY and PUBLISH, none for
+CLEAR, CLEAR_ALL and malformed messages. Whether the try posts depends on the
+posted bit and the FIFO level that it meets, which the recovery states
+decide. Exhaustion is judged in the
 last slot of a message, and a marking there turns every event of the message
 into resync.
 
@@ -154,9 +159,8 @@ a read-only register, and a ``BOOK_SEL`` write whose ``INSTR`` is
      - Bits other than ``INIT`` and ``RECOVERY_LEVEL`` are 0. ``INIT`` is 1
        when the whole access lies inside the reset sweep with 4 cycles to
        spare at each end, and 0 when it starts more than 4 cycles after it.
-       ``RECOVERY_LEVEL`` lies between the predicted level less the entries
-       whose post may be in flight and the predicted level. Neither field is
-       checked while a CLEAR_ALL may be in flight.
+       It is not checked while a CLEAR_ALL may be in flight.
+       ``RECOVERY_LEVEL`` must be the level of some recovery state.
    * - ``CTRL``
      - ``IRQ_EN`` as last written, other bits 0
    * - ``RECOVERY``
@@ -167,6 +171,7 @@ a read-only register, and a ``BOOK_SEL`` write whose ``INSTR`` is
        32-bit arithmetic that wraps. The range is a single value when the
        block was quiet at setup. ``EVENTS`` is checked against the beats
        seen up to 3 cycles before the setup phase and up to completion.
+       ``RECOVERY_OVERFLOW`` must be the count of some recovery state.
    * - ``BOOK_SEL``
      - Bits 16 and 11:0 of the last write without ``PSLVERR``
    * - ``ORDER_ID_LO``, ``ORDER_ID_HI``
@@ -194,40 +199,59 @@ refused ``BOOK_SEL`` write leaves the book window as it was.
 Recovery and interrupt
 ~~~~~~~~~~~~~~~~~~~~~~
 
-Posts are predicted in message order and a ``RECOVERY`` read pops at its
-completion. Because the model posts earlier than the block, its FIFO can only
-be fuller than the real one, and a post that the model makes always finds
-room in the block too. The ``RECOVERY`` read is then checked as follows:
+The block tries a post in a slot of the message, some cycles after its
+handshake, and pops at a ``RECOVERY`` read. The ports do not show the cycle
+of a try. The slot schedule fixes the try at ``RESULT_OFFSET`` (6) cycles
+after its slot starts, but the start of a slot depends on the input buffer,
+maintenance slots and output credits, none of which the ports show. So when
+a pop comes while a message is in flight, the pop may have come before or
+after each of its tries. Where it matters, a try that found the FIFO full
+finds room when the pop came first, posts the instrument and counts nothing,
+and a later try of the same instrument is then no try at all.
 
-* An empty FIFO must read 0.
-* When the oldest entry was posted by a message that has left the pipeline,
-  the read must return ``VALID`` with that instrument, and pops it.
-* When that post may still be in flight, the read may return the entry
-  (which pops it) or 0.
+The model therefore keeps a set of recovery states. Each message adds its
+post operations in stream order: a try for every slot that ends marked, an
+unpost for a CLEAR, and a flush for a CLEAR_ALL. Every state has made the
+operations up to some point. When a message leaves the pipeline (see
+Messages in flight), every state makes its operations. A read is checked
+against each state after any number of the operations still in flight, and
+only the states and step counts that give the value read are kept:
 
-A post try that found the FIFO full in the prediction may have found room in
-the block if a pop came first. A pop in the same cycle as the try does not
-count as first, because the try sees the FIFO as it was before the pop. The
-model cannot tell the two apart, so when a pop meets such a try in flight it
-prints a ``NOTE`` line and stops checking ``RECOVERY``,
-``RECOVERY_LEVEL``, the ``RECOVERY_OVERFLOW`` counter, the posted bit of
-``BOOK_INFO`` and ``o_irq`` until a CLEAR_ALL or reset empties the FIFO.
-Tests must therefore pop only when no post can be in flight, which in
-practice means after the events of earlier messages have left and a few tens
-of cycles have passed.
+* A ``RECOVERY`` read returns the head of the state and pops it, or 0 when
+  that state is empty. A pop of an empty FIFO changes nothing, so a read of
+  0 is right only where some state is empty.
+* ``STATUS.RECOVERY_LEVEL`` and the ``RECOVERY_OVERFLOW`` counter must be
+  the level or the count of some state.
+* A ``BOOK_SEL`` write gives each state the posted values that its copy may
+  show, from the first message the copy may hold up to the operations in
+  flight at completion, and ``BOOK_INFO`` reads keep the states whose
+  values include the bit read. States do not move while a ``BOOK_SEL``
+  write is in progress, so that the values belong to the right state.
 
-While a CLEAR_ALL may be in flight, a read can find the FIFO before its
-flush or after it. The model keeps the entries as they were when the
-CLEAR_ALL was accepted, and a read with ``VALID`` must return the oldest of
-those not yet popped, or the oldest entry posted after the CLEAR_ALL. A read
-of 0 is always accepted then. A value that fits both stops the recovery
-checks as above.
+A read that no state gives is an error. For example, with the FIFO full and
+the DELETE that marks instrument 106 in flight, a pop of instrument 90 leaves
+two states: the try came first (``RECOVERY_OVERFLOW`` grew by one, 15
+entries, 106 marked and not posted) or the pop came first (no count, 16
+entries with 106 last, 106 posted). A ``RECOVERY_OVERFLOW`` read of 1 then
+keeps the first, and a ``STATUS`` read of 16 after it is an error. Reading
+the entries alone tells them apart as well.
 
-``o_irq`` is checked in every cycle out of reset, except for 3 cycles after a
-``CTRL`` write or a pop. It must be low while ``IRQ_EN`` is clear or the
-predicted FIFO is empty, and high while ``IRQ_EN`` is set and an entry has
-certainly landed. It is not checked while a CLEAR_ALL may be in flight,
-because the flush time is unknown.
+A pop in the cycle of a try is one of the two orders: the try sees the FIFO
+before the pop, so it counts an overflow when the FIFO was full (try first),
+and a read of an empty FIFO returns 0 while the post lands (pop first). A
+``RECOVERY`` read in the cycle of a CLEAR_ALL's flush is handled the same
+way, the flush being one more operation in flight. States that become equal
+are merged, and a try of a posted instrument or an unpost of an unposted
+one is made at once, since its time cannot matter. Tests that pop while
+tries of a full FIFO are in flight keep a few states (at most seven in
+``recovery_burst``). More than 1,024 states, or more than 4,096 operations in
+flight, is reported as an error, because the checks would otherwise have to
+drop states.
+
+``o_irq`` is checked in every cycle out of reset, except for 3 cycles after
+a ``CTRL`` write or a pop. It may be high only while ``IRQ_EN`` is set and
+some state, after some of the operations in flight, holds an entry, and it
+may be low only while ``IRQ_EN`` is clear or some state is empty.
 
 Other checks
 ------------
@@ -243,13 +267,15 @@ Testbench obligations
   parameters. A run of reset cycles restarts the model once.
 * Within a cycle, call the functions in the order of the DPI contract and
   report ``o_irq`` in every cycle out of reset.
-* Pop the recovery FIFO only when no post can be in flight (see above).
 * At the end, wait with the output ready until the model owes no event, then
   call ``tio_obb_model_final`` with ``drained`` set.
 
 The stimulus helpers (live orders, bucket of an id, count of a bucket,
 predicted recovery level) read the model state and must never serve as the
-expected value of a check.
+expected value of a check. ``tio_obb_model_recovery_meets`` counts the pops
+that met a try of a full FIFO in some state, and
+``tio_obb_model_recovery_states`` gives the most states kept at once since
+reset, so that a test can show how hard it pressed the recovery checks.
 
 Readings of the specification
 -----------------------------
@@ -313,8 +339,12 @@ on a failure:
        unbuilt after reset, CLEAR, CLEAR_ALL
    * - Recovery
      - Overflow of the FIFO and the later post, ``o_irq``, reads while a post
-       is in flight, a pop that meets a try of a full FIFO, reads around a
-       CLEAR_ALL's flush
+       is in flight, reads around a CLEAR_ALL's flush
+   * - Pops that meet tries
+     - A pop before and after a try of a full FIFO, told apart by the count,
+       the level, the posted bit or the entries alone, two pops meeting two
+       tries, twenty meets in a row with every read checked, a CLEAR_ALL
+       after a meet
    * - Registers
      - ``PSLVERR`` cases, ``STATUS.INIT`` during the sweep, window copies
        around the setup cycle, window writes before and after a CLEAR_ALL's
@@ -326,7 +356,9 @@ on a failure:
      - 30,000 messages on unbuilt instruments against books and orders kept
        in a plain list, with window and counter reads
    * - Planted faults
-     - 30 wrong responses, each of which the model must report
+     - 40 wrong responses, each of which the model must report, ten of them
+       after a pop that met a try of a full FIFO (a count, level, posted bit
+       or entry that no order gives, and ``o_irq`` low)
 
 The planted faults print ``ERROR`` lines, and the self-test passes only when
 every one of them was reported and no other case reported anything.

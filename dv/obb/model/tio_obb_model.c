@@ -38,6 +38,10 @@
 #define APB_SLOWEST 3u
 #define WINDOW_SLOWEST 64u
 
+// Recovery states kept at once, and post operations in flight
+#define RECOVERY_WORLDS 1024u
+#define POST_OPS 4096u
+
 #define IRQ_LAG 3u
 #define INIT_SLACK 4u
 #define EVENT_COUNT_LAG 3u
@@ -92,6 +96,27 @@ typedef struct {
   uint64_t message;
 } post_t;
 
+enum post_kind { POST_TRY, POST_CLEAR, POST_FLUSH };
+
+typedef struct {
+  uint8_t kind;
+  uint16_t instr;
+  uint64_t message;
+} post_op_t;
+
+// One recovery state: the FIFO from its head, the posted bits and the
+// RECOVERY_OVERFLOW count, after the first applied post operations. Each
+// state also holds the posted values that the book window may show if the
+// block is in that state (bit 0 for clear, bit 1 for set).
+typedef struct {
+  uint64_t applied;
+  uint32_t overflow;
+  unsigned level;
+  post_t fifo[OBB_RECOVERY_DEPTH];
+  uint8_t posted[OBB_MAX_INSTRUMENTS / 8];
+  uint8_t book_posted;
+} world_t;
+
 static const char *const counter_names[OBB_NUM_COUNTERS] = {
     "ADD",      "MODIFY",   "REDUCE",    "DELETE",      "CLEAR",    "PUBLISH",
     "CLEAR_ALL", "MALFORMED", "DUPLICATE", "FULL",       "NOT_FOUND", "REDUCE_OVER",
@@ -102,6 +127,7 @@ static const char *const event_names[4] = {"update", "insert", "delete", "resync
 // Checking totals survive resets
 static unsigned error_count;
 static unsigned check_count;
+static unsigned pops_meeting_full;
 
 static struct {
   int ready;
@@ -144,20 +170,22 @@ static struct {
   uint32_t events_read_value;
   uint32_t events_read_lower;
 
-  // Recovery
-  post_t fifo[OBB_RECOVERY_DEPTH];
-  unsigned fifo_head;
-  unsigned fifo_level;
-  int loose;
-  int have_overflow;
-  uint64_t overflow_message;
+  // Recovery: post operations in message order, and the states that the
+  // block may be in
+  post_op_t ops[POST_OPS];
+  uint64_t ops_base;
+  uint64_t ops_end;
+  uint64_t settled;
+  int ops_full_reported;
+  world_t world_store[2][RECOVERY_WORLDS];
+  world_t *worlds;
+  world_t *next;
+  uint32_t next_hash[RECOVERY_WORLDS];
+  unsigned world_count;
+  unsigned next_count;
+  unsigned worlds_peak;
+  int worlds_overrun;
   uint64_t irq_hold_until;
-
-  // The FIFO as the latest CLEAR_ALL's flush may still find it
-  post_t flushed[OBB_RECOVERY_DEPTH];
-  unsigned flushed_head;
-  unsigned flushed_level;
-  int flushed_unsure;
 
   // Registers
   uint32_t irq_en;
@@ -172,6 +200,7 @@ static struct {
   uint32_t setup_addr;
   uint32_t setup_wdata;
   uint64_t setup_oldest;
+  uint64_t setup_first;
 
   // Windows
   enum window_kind pending_kind;
@@ -265,6 +294,9 @@ static void candidates_zero(candidates_t *list, unsigned width)
 
 // Messages in flight
 
+static void recovery_init(void);
+static void recovery_settle(uint64_t cycle, uint64_t oldest);
+
 static unsigned ring(uint64_t message)
 {
   return (unsigned)(message % HISTORY);
@@ -281,6 +313,7 @@ static uint64_t oldest_in_flight(uint64_t cycle)
   if (quiet(cycle)) {
     m.done = m.messages;
   }
+  recovery_settle(cycle, m.done);
   return m.done;
 }
 
@@ -388,13 +421,10 @@ static void model_init(unsigned instruments, unsigned buckets)
   m.beats = 0;
   m.events_read_pending = 0;
 
-  m.fifo_head = 0;
-  m.fifo_level = 0;
-  m.loose = 0;
-  m.have_overflow = 0;
-  m.flushed_head = 0;
-  m.flushed_level = 0;
-  m.flushed_unsure = 0;
+  m.worlds = m.world_store[0];
+  m.next = m.world_store[1];
+  m.ops_full_reported = 0;
+  recovery_init();
 
   m.irq_en = 0;
   m.book_sel = 0;
@@ -457,29 +487,445 @@ void obb_count(unsigned counter)
   m.counters[counter]++;
 }
 
-int obb_post_try(unsigned instr)
+// Recovery FIFO
+//
+// The block makes each post try some cycles after the handshake of its
+// message, and the ports do not show which cycle. A RECOVERY pop can
+// therefore come before or after any try of a message still in flight, and
+// a try that found the FIFO full finds room when a pop came first. We keep
+// every recovery state that some order of the tries and pops allows, each
+// with the number of tries it has made, and every read keeps the states
+// that give the value read.
+
+static uint32_t world_hash(const world_t *world)
 {
-  if (m.fifo_level == OBB_RECOVERY_DEPTH) {
-    m.counters[OBB_CNT_RECOVERY_OVERFLOW]++;
-    m.have_overflow = 1;
-    m.overflow_message = m.messages;
-    return 0;
+  uint32_t hash = 2166136261u;
+  const uint8_t *bytes = world->posted;
+
+  hash = (hash ^ world->level ^ ((uint32_t)world->book_posted << 8)) * 16777619u;
+  hash = (hash ^ world->overflow) * 16777619u;
+  hash = (hash ^ (uint32_t)world->applied) * 16777619u;
+  for (unsigned index = 0; index < world->level; index++) {
+    hash = (hash ^ world->fifo[index].instr) * 16777619u;
   }
-  m.fifo[(m.fifo_head + m.fifo_level) % OBB_RECOVERY_DEPTH].instr = (uint16_t)instr;
-  m.fifo[(m.fifo_head + m.fifo_level) % OBB_RECOVERY_DEPTH].message = m.messages;
-  m.fifo_level++;
-  return 1;
+  for (unsigned index = 0; index < sizeof(world->posted); index += 8) {
+    uint64_t word;
+    memcpy(&word, &bytes[index], sizeof(word));
+    if (word != 0) {
+      hash = (hash ^ (uint32_t)word ^ (uint32_t)(word >> 32) ^ index) * 16777619u;
+    }
+  }
+  return hash;
 }
 
-// Entries whose post may still be on its way
-static unsigned posts_in_flight(uint64_t oldest)
+static int world_equal(const world_t *left, const world_t *right)
 {
-  unsigned count = 0;
-
-  for (unsigned index = 0; index < m.fifo_level; index++) {
-    count += m.fifo[(m.fifo_head + index) % OBB_RECOVERY_DEPTH].message >= oldest;
+  if (left->applied != right->applied || left->level != right->level ||
+      left->overflow != right->overflow || left->book_posted != right->book_posted) {
+    return 0;
   }
-  return count;
+  for (unsigned index = 0; index < left->level; index++) {
+    if (left->fifo[index].instr != right->fifo[index].instr ||
+        left->fifo[index].message != right->fifo[index].message) {
+      return 0;
+    }
+  }
+  return memcmp(left->posted, right->posted, sizeof(left->posted)) == 0;
+}
+
+static int is_posted(const world_t *world, unsigned instr)
+{
+  return (world->posted[instr / 8] >> (instr % 8)) & 1u;
+}
+
+static void set_posted(world_t *world, unsigned instr, int value)
+{
+  if (value) {
+    world->posted[instr / 8] |= (uint8_t)(1u << (instr % 8));
+  } else {
+    world->posted[instr / 8] &= (uint8_t)~(1u << (instr % 8));
+  }
+}
+
+static const post_op_t *op_at(uint64_t index)
+{
+  return &m.ops[index % POST_OPS];
+}
+
+// Returns 1 for a try that found the FIFO full
+static int world_step(world_t *world)
+{
+  const post_op_t *op = op_at(world->applied);
+  int full = 0;
+
+  world->applied++;
+  switch (op->kind) {
+  case POST_TRY:
+    if (is_posted(world, op->instr)) {
+      break;
+    }
+    if (world->level == OBB_RECOVERY_DEPTH) {
+      world->overflow++;
+      full = 1;
+      break;
+    }
+    world->fifo[world->level].instr = op->instr;
+    world->fifo[world->level].message = op->message;
+    world->level++;
+    set_posted(world, op->instr, 1);
+    break;
+  case POST_CLEAR:
+    set_posted(world, op->instr, 0);
+    break;
+  default:
+    world->level = 0;
+    memset(world->posted, 0, sizeof(world->posted));
+    break;
+  }
+  return full;
+}
+
+// A try of a posted instrument and a CLEAR of an unposted one change
+// nothing whenever they come, so a state can step over them at once.
+static void world_skip(world_t *world)
+{
+  while (world->applied < m.ops_end) {
+    const post_op_t *op = op_at(world->applied);
+    if ((op->kind == POST_TRY && is_posted(world, op->instr)) ||
+        (op->kind == POST_CLEAR && !is_posted(world, op->instr))) {
+      world->applied++;
+    } else {
+      break;
+    }
+  }
+}
+
+// Steps of the messages that have left the pipeline
+static void world_certain(world_t *world, uint64_t oldest)
+{
+  while (world->applied < m.ops_end && op_at(world->applied)->message < oldest) {
+    (void)world_step(world);
+  }
+  world_skip(world);
+}
+
+static void worlds_begin(void)
+{
+  m.next_count = 0;
+}
+
+static void worlds_offer(const world_t *world)
+{
+  uint32_t hash = world_hash(world);
+
+  for (unsigned index = 0; index < m.next_count; index++) {
+    if (m.next_hash[index] == hash && world_equal(&m.next[index], world)) {
+      return;
+    }
+  }
+  if (m.next_count == RECOVERY_WORLDS) {
+    m.worlds_overrun = 1;
+    return;
+  }
+  m.next[m.next_count] = *world;
+  m.next_hash[m.next_count] = hash;
+  m.next_count++;
+}
+
+static void ops_trim(void)
+{
+  uint64_t lowest = m.ops_end;
+
+  for (unsigned index = 0; index < m.world_count; index++) {
+    if (m.worlds[index].applied < lowest) {
+      lowest = m.worlds[index].applied;
+    }
+  }
+  m.ops_base = lowest;
+}
+
+// Keeps the offered states when there are any, and returns their number
+static unsigned worlds_commit(uint64_t cycle)
+{
+  world_t *swap;
+  unsigned kept = m.next_count;
+
+  if (m.worlds_overrun) {
+    m.worlds_overrun = 0;
+    tio_obb_model_fail(cycle, "more than %u orders of recovery pops and post tries in flight remain possible",
+                       RECOVERY_WORLDS);
+  }
+  if (kept == 0) {
+    return 0;
+  }
+  swap = m.worlds;
+  m.worlds = m.next;
+  m.next = swap;
+  m.world_count = kept;
+  if (kept > m.worlds_peak) {
+    m.worlds_peak = kept;
+  }
+  ops_trim();
+  return kept;
+}
+
+static void recovery_settle(uint64_t cycle, uint64_t oldest)
+{
+  world_t world;
+
+  // A book window copy is tied to the states of its write, so they wait.
+  if (oldest <= m.settled || (m.setup_valid && m.pending_kind == WINDOW_BOOK)) {
+    return;
+  }
+  m.settled = oldest;
+  worlds_begin();
+  for (unsigned index = 0; index < m.world_count; index++) {
+    world = m.worlds[index];
+    world_certain(&world, oldest);
+    worlds_offer(&world);
+  }
+  (void)worlds_commit(cycle);
+}
+
+static void recovery_init(void)
+{
+  memset(&m.worlds[0], 0, sizeof(world_t));
+  m.worlds[0].book_posted = 1u;
+  m.world_count = 1;
+  m.worlds_peak = 1;
+  m.worlds_overrun = 0;
+  m.ops_base = 0;
+  m.ops_end = 0;
+  m.settled = 0;
+}
+
+static void post_op(unsigned kind, unsigned instr)
+{
+  post_op_t *op;
+
+  if (m.ops_end - m.ops_base == POST_OPS) {
+    // Every state steps over the oldest operation, which only narrows what
+    // is accepted.
+    for (unsigned index = 0; index < m.world_count; index++) {
+      if (m.worlds[index].applied == m.ops_base) {
+        (void)world_step(&m.worlds[index]);
+      }
+    }
+    if (!m.ops_full_reported) {
+      m.ops_full_reported = 1;
+      tio_obb_model_fail(m.last_cycle, "more than %u post tries in flight", POST_OPS);
+    }
+    ops_trim();
+  }
+  op = &m.ops[m.ops_end % POST_OPS];
+  op->kind = (uint8_t)kind;
+  op->instr = (uint16_t)instr;
+  op->message = m.messages;
+  m.ops_end++;
+  for (unsigned index = 0; index < m.world_count; index++) {
+    world_skip(&m.worlds[index]);
+  }
+}
+
+// Book callbacks: a slot of a marked instrument, and a CLEAR
+void obb_post_slot(unsigned instr)
+{
+  post_op(POST_TRY, instr);
+}
+
+void obb_post_clear(unsigned instr)
+{
+  post_op(POST_CLEAR, instr);
+}
+
+// Range of a field over every state and every number of steps in flight
+typedef struct {
+  uint32_t lowest;
+  uint32_t highest;
+} span_t;
+
+static void span_add(span_t *span, int *any, uint32_t value)
+{
+  if (!*any || value < span->lowest) {
+    span->lowest = value;
+  }
+  if (!*any || value > span->highest) {
+    span->highest = value;
+  }
+  *any = 1;
+}
+
+enum { FIELD_LEVEL, FIELD_OVERFLOW };
+
+static uint32_t world_field(const world_t *world, unsigned field)
+{
+  return field == FIELD_LEVEL ? world->level : world->overflow;
+}
+
+// Keeps the states that give the value read. Returns 0 and changes nothing
+// when none does.
+static int recovery_narrow(uint64_t cycle, uint64_t oldest, unsigned field, uint32_t seen,
+                           span_t *span)
+{
+  world_t world;
+  int any = 0;
+
+  worlds_begin();
+  for (unsigned index = 0; index < m.world_count; index++) {
+    world = m.worlds[index];
+    world_certain(&world, oldest);
+    for (;;) {
+      span_add(span, &any, world_field(&world, field));
+      if (world_field(&world, field) == seen) {
+        worlds_offer(&world);
+      }
+      if (world.applied == m.ops_end) {
+        break;
+      }
+      (void)world_step(&world);
+      world_skip(&world);
+    }
+  }
+  return worlds_commit(cycle) > 0;
+}
+
+// A pop. The read returns the head of the state it meets, or 0 when that
+// state is empty.
+static void recovery_pop(uint64_t cycle, uint64_t oldest, uint32_t seen)
+{
+  world_t world;
+  int meets = 0;
+  int valid = (seen & VALID_BIT) != 0;
+  uint32_t heads[4];
+  unsigned head_count = 0;
+  int empty = 0;
+
+  worlds_begin();
+  for (unsigned index = 0; index < m.world_count; index++) {
+    world = m.worlds[index];
+    world_certain(&world, oldest);
+    for (;;) {
+      if (world.level == 0) {
+        empty = 1;
+        if (!valid) {
+          worlds_offer(&world);
+        }
+      } else {
+        uint32_t head = VALID_BIT | world.fifo[0].instr;
+        if (head_count < 4 && (head_count == 0 || heads[head_count - 1] != head)) {
+          heads[head_count++] = head;
+        }
+        if (seen == head) {
+          world_t popped = world;
+          memmove(&popped.fifo[0], &popped.fifo[1], (popped.level - 1) * sizeof(post_t));
+          popped.level--;
+          memset(&popped.fifo[popped.level], 0, sizeof(post_t));
+          worlds_offer(&popped);
+        }
+      }
+      if (world.applied == m.ops_end) {
+        break;
+      }
+      meets |= world_step(&world);
+      world_skip(&world);
+    }
+  }
+  if (meets) {
+    pops_meeting_full++;
+  }
+  if (worlds_commit(cycle) > 0) {
+    return;
+  }
+
+  // The block popped some entry, so the checks go on from the states with
+  // their heads popped.
+  if (valid) {
+    worlds_begin();
+    for (unsigned index = 0; index < m.world_count; index++) {
+      world = m.worlds[index];
+      world_certain(&world, oldest);
+      if (world.level > 0) {
+        memmove(&world.fifo[0], &world.fifo[1], (world.level - 1) * sizeof(post_t));
+        world.level--;
+        memset(&world.fifo[world.level], 0, sizeof(post_t));
+      }
+      worlds_offer(&world);
+    }
+    (void)worlds_commit(cycle);
+  }
+  if (head_count == 0) {
+    tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x, expected 0 (FIFO empty)", seen);
+  } else if (empty) {
+    tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x, expected 0x%08x or 0 (post in flight)",
+                       seen, heads[0]);
+  } else if (head_count == 1) {
+    tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x, expected 0x%08x", seen, heads[0]);
+  } else {
+    tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x, expected one of %u heads, first 0x%08x",
+                       seen, head_count, heads[0]);
+  }
+}
+
+// Whether o_irq may be low and may be high. The FIFO can be empty or not in
+// any state, at any number of steps in flight.
+static void recovery_may(uint64_t oldest, int *may_empty, int *may_full)
+{
+  world_t world;
+
+  *may_empty = 0;
+  *may_full = 0;
+  for (unsigned index = 0; index < m.world_count && !(*may_empty && *may_full); index++) {
+    if (m.worlds[index].applied == m.ops_end) {
+      *may_empty |= m.worlds[index].level == 0;
+      *may_full |= m.worlds[index].level > 0;
+      continue;
+    }
+    world = m.worlds[index];
+    world_certain(&world, oldest);
+    for (;;) {
+      *may_empty |= world.level == 0;
+      *may_full |= world.level > 0;
+      if (world.applied == m.ops_end || (*may_empty && *may_full)) {
+        break;
+      }
+      (void)world_step(&world);
+      world_skip(&world);
+    }
+  }
+}
+
+// Gives each state the posted values that a book copy of instr may show.
+// The copy comes after every message before first, and after the step at
+// which the state stands, because no state moves during the write.
+static void recovery_book_copy(unsigned instr, uint64_t first)
+{
+  world_t world;
+
+  for (unsigned index = 0; index < m.world_count; index++) {
+    unsigned values = 0;
+    world = m.worlds[index];
+    world_certain(&world, first);
+    for (;;) {
+      values |= 1u << is_posted(&world, instr);
+      if (world.applied == m.ops_end) {
+        break;
+      }
+      (void)world_step(&world);
+    }
+    m.worlds[index].book_posted = (uint8_t)values;
+  }
+}
+
+// Keeps the states whose book copy may show the posted bit read
+static int recovery_book_read(uint64_t cycle, unsigned posted)
+{
+  worlds_begin();
+  for (unsigned index = 0; index < m.world_count; index++) {
+    if ((m.worlds[index].book_posted >> posted) & 1u) {
+      worlds_offer(&m.worlds[index]);
+    }
+  }
+  return worlds_commit(cycle) > 0;
 }
 
 // Expected events
@@ -692,27 +1138,13 @@ static int malformed(const obb_msg_t *msg)
          msg->qty == 0;
 }
 
-// The flush finds the FIFO with every post of the earlier messages in it.
-// The snapshot is unsure when the prediction already was, or when an
-// earlier CLEAR_ALL whose flush may still find entries is in flight.
+// The flush empties the FIFO and the posted bits after every earlier post
+// try, and is ordered with pops like a try.
 static void clear_all(uint64_t cycle, obb_undo_t *undo)
 {
-  int earlier = clear_all_in_flight(m.done) && (m.flushed_unsure || m.flushed_level > 0);
-
   undo->old_store = m.store;
   m.store = obb_store_new(m.instruments, m.buckets);
-
-  m.flushed_unsure = m.loose || earlier;
-  m.flushed_head = 0;
-  m.flushed_level = m.fifo_level;
-  for (unsigned index = 0; index < m.fifo_level; index++) {
-    m.flushed[index] = m.fifo[(m.fifo_head + index) % OBB_RECOVERY_DEPTH];
-  }
-
-  m.fifo_head = 0;
-  m.fifo_level = 0;
-  m.loose = 0;
-  m.have_overflow = 0;
+  post_op(POST_FLUSH, 0);
   m.have_clear_all = 1;
   m.clear_all_message = m.messages;
   m.clear_all_cycle = cycle;
@@ -1018,7 +1450,13 @@ static void check_counter(uint64_t cycle, uint32_t addr, unsigned index, uint32_
     m.events_read_value = seen;
     return;
   }
-  if (index == OBB_CNT_RECOVERY_OVERFLOW && m.loose) {
+  if (index == OBB_CNT_RECOVERY_OVERFLOW) {
+    span_t span = {0, 0};
+    tio_obb_model_count_check();
+    if (!recovery_narrow(cycle, oldest, FIELD_OVERFLOW, seen, &span)) {
+      tio_obb_model_fail(cycle, "read of counter %s (0x%03x) returned %u, expected %u to %u",
+                         counter_names[index], addr, seen, span.lowest, span.highest);
+    }
     return;
   }
   if (oldest > m.messages) {
@@ -1047,6 +1485,7 @@ static void check_status(uint64_t cycle, uint32_t seen)
   uint64_t sweep_last = m.reset_cycle + m.init_depth;
   int sweep_possible = clear_all_in_flight(oldest);
   unsigned level = (seen >> 8) & 0x1Fu;
+  span_t span;
 
   tio_obb_model_count_check();
   if (seen & ~STATUS_FIELDS) {
@@ -1062,121 +1501,26 @@ static void check_status(uint64_t cycle, uint32_t seen)
       tio_obb_model_fail(cycle, "STATUS.INIT is 1 with no memory sweep running");
     }
   }
-  if (!sweep_possible && !m.loose) {
-    unsigned lowest = m.fifo_level - posts_in_flight(oldest);
-    if (level < lowest || level > m.fifo_level) {
-      if (lowest == m.fifo_level) {
-        tio_obb_model_fail(cycle, "STATUS.RECOVERY_LEVEL is %u, expected %u", level, m.fifo_level);
-      } else {
-        tio_obb_model_fail(cycle, "STATUS.RECOVERY_LEVEL is %u, expected %u to %u", level, lowest,
-                           m.fifo_level);
-      }
+  span.lowest = span.highest = 0;
+  if (!recovery_narrow(cycle, oldest, FIELD_LEVEL, level, &span)) {
+    if (span.lowest == span.highest) {
+      tio_obb_model_fail(cycle, "STATUS.RECOVERY_LEVEL is %u, expected %u", level, span.lowest);
+    } else {
+      tio_obb_model_fail(cycle, "STATUS.RECOVERY_LEVEL is %u, expected %u to %u", level, span.lowest,
+                         span.highest);
     }
   }
 }
 
-static void pop(uint64_t cycle)
-{
-  if (m.fifo_level > 0) {
-    m.fifo_head = (m.fifo_head + 1) % OBB_RECOVERY_DEPTH;
-    m.fifo_level--;
-  }
-  m.irq_hold_until = cycle + IRQ_LAG + 1;
-}
-
-// A pop that meets a post try in flight that found the FIFO full in the
-// prediction leaves the prediction unsure, because the try may come after
-// the pop in the block. The recovery checks then stop until the FIFO is
-// emptied by CLEAR_ALL or reset.
-static void pop_checked(uint64_t cycle, uint64_t oldest)
-{
-  if (!m.loose && m.have_overflow && m.overflow_message >= oldest) {
-    m.loose = 1;
-    printf("NOTE cycle %llu: model: a RECOVERY pop met a post try in flight that found the FIFO full, recovery checks are off until CLEAR_ALL or reset\n",
-           (unsigned long long)cycle);
-  }
-  pop(cycle);
-}
-
-// While a CLEAR_ALL may be in flight, a read finds the FIFO either before
-// its flush, as in the snapshot, or after it, holding only posts of later
-// messages. A read of 0 fits both. A value that fits both leaves the
-// prediction unsure.
-static void check_recovery_flush(uint64_t cycle, uint64_t oldest, uint32_t seen)
-{
-  int before;
-  int after;
-
-  if (!(seen & VALID_BIT)) {
-    return;
-  }
-  if (m.loose) {
-    pop(cycle);
-    return;
-  }
-  before = m.flushed_unsure ||
-           (m.flushed_level > 0 && seen == (VALID_BIT | m.flushed[m.flushed_head].instr));
-  after = m.fifo_level > 0 && seen == (VALID_BIT | m.fifo[m.fifo_head].instr);
-  if (!before && !after) {
-    tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x during a CLEAR_ALL, which is not the oldest entry before its flush (%s) nor after it (%s)",
-                       seen, m.flushed_level > 0 ? "valid" : "empty",
-                       m.fifo_level > 0 ? "valid" : "empty");
-    return;
-  }
-  if (before && m.flushed_level > 0) {
-    m.flushed_head = (m.flushed_head + 1) % OBB_RECOVERY_DEPTH;
-    m.flushed_level--;
-  }
-  if (before && after) {
-    m.loose = 1;
-  }
-  if (after) {
-    pop_checked(cycle, oldest);
-  } else {
-    m.irq_hold_until = cycle + IRQ_LAG + 1;
-  }
-}
-
-// A pop that meets a post in flight is told apart by the value read.
 static void check_recovery(uint64_t cycle, uint32_t seen)
 {
-  uint64_t oldest = m.setup_oldest;
-  int valid = (seen & VALID_BIT) != 0;
-  const post_t *head = &m.fifo[m.fifo_head];
-  uint32_t expected = VALID_BIT | head->instr;
-
   tio_obb_model_count_check();
   if (seen & ~RECOVERY_FIELDS) {
     tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x, with bits outside VALID and INSTR", seen);
   }
-
-  if (clear_all_in_flight(oldest)) {
-    check_recovery_flush(cycle, oldest, seen);
-    return;
-  }
-  if (m.loose) {
-    if (valid) {
-      pop(cycle);
-    }
-    return;
-  }
-
-  if (m.fifo_level == 0) {
-    if (seen != 0) {
-      tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x, expected 0 (FIFO empty)", seen);
-    }
-    return;
-  }
-  if (head->message < oldest) {
-    if (seen != expected) {
-      tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x, expected 0x%08x", seen, expected);
-    }
-  } else if (seen != expected && seen != 0) {
-    tio_obb_model_fail(cycle, "read of RECOVERY returned 0x%08x, expected 0x%08x or 0 (post in flight)",
-                       seen, expected);
-  }
-  if (valid) {
-    pop_checked(cycle, oldest);
+  recovery_pop(cycle, m.setup_oldest, seen);
+  if (seen & VALID_BIT) {
+    m.irq_hold_until = cycle + IRQ_LAG + 1;
   }
 }
 
@@ -1203,8 +1547,16 @@ static void apb_read(uint64_t cycle, enum reg_kind kind, unsigned index, uint32_
     expect_read(cycle, addr, "BOOK_SEL", rdata, m.book_sel);
     break;
   case REG_BOOK_WORD:
+    if (index == 0) {
+      unsigned posted = (rdata & POSTED_BIT) != 0;
+      tio_obb_model_count_check();
+      if (!recovery_book_read(cycle, posted)) {
+        tio_obb_model_fail(cycle, "read of BOOK_INFO (0x%03x) returned 0x%08x, expected the posted bit %u",
+                           addr, rdata, posted ^ 1u);
+      }
+    }
     check_window(cycle, addr, &m.book, index, rdata,
-                 index == 0 && m.loose ? ~POSTED_BIT : 0xFFFFFFFFu,
+                 index == 0 ? ~POSTED_BIT : 0xFFFFFFFFu,
                  index == 0 ? "BOOK_INFO" : (index - 1) % 3 == 0 ? "BOOK_PRICE"
                                         : (index - 1) % 3 == 1 ? "BOOK_QTY"
                                                                : "BOOK_COUNT");
@@ -1234,6 +1586,7 @@ static void apb_write(uint64_t cycle, enum reg_kind kind, uint32_t wdata)
   case REG_BOOK_SEL:
     m.book_sel = wdata & BOOK_SEL_FIELDS;
     candidates_copy(&m.book, pending_copies(cycle));
+    recovery_book_copy(wdata & 0xFFFu, m.setup_first);
     break;
   case REG_ORDER_LO:
     m.order_lo = wdata;
@@ -1293,6 +1646,7 @@ void tio_obb_model_apb_setup(uint64_t cycle, uint32_t write, uint32_t addr, uint
   if (m.messages - first >= UNDO_DEPTH) {
     first = m.messages - (UNDO_DEPTH - 1);
   }
+  m.setup_first = first;
   pending_start(first);
 }
 
@@ -1370,17 +1724,20 @@ void tio_obb_model_irq(uint64_t cycle, uint32_t irq)
   enter(cycle, "o_irq");
   resolve_events_read(cycle + 1, 0);
   oldest = oldest_in_flight(cycle);
-  if (cycle < m.irq_hold_until || m.loose || clear_all_in_flight(oldest)) {
+  if (cycle < m.irq_hold_until) {
     return;
   }
-  may_high = m.irq_en && m.fifo_level > 0;
-  may_low = !m.irq_en || m.fifo_level == posts_in_flight(oldest);
+  if (m.irq_en) {
+    recovery_may(oldest, &may_low, &may_high);
+  } else {
+    may_low = 1;
+    may_high = 0;
+  }
   tio_obb_model_count_check();
   if ((irq & 1u) && !may_high) {
     tio_obb_model_fail(cycle, "o_irq is high with IRQ_EN %u and the recovery FIFO empty", m.irq_en);
   } else if (!(irq & 1u) && !may_low) {
-    tio_obb_model_fail(cycle, "o_irq is low with IRQ_EN set and %u instruments in the recovery FIFO",
-                       m.fifo_level);
+    tio_obb_model_fail(cycle, "o_irq is low with IRQ_EN set and the recovery FIFO not empty");
   }
 }
 
@@ -1401,6 +1758,8 @@ void tio_obb_model_final(uint64_t cycle, uint32_t drained)
   printf("MODEL: %u checks, %u errors, %llu messages and %llu events since reset, %zu events owed, %u live orders%s\n",
          check_count, error_count, (unsigned long long)m.messages, (unsigned long long)m.beats,
          m.queue.count, m.store->live, m.have_held ? ", one event held in an open packet" : "");
+  printf("MODEL: %u recovery pops met a post try of a full FIFO, at most %u recovery states at once\n",
+         pops_meeting_full, m.worlds_peak);
   if (m.messages > 0 || m.beats > 0) {
     printf("MODEL: last message in cycle %llu, last event in cycle %llu\n",
            (unsigned long long)m.last_accept,
@@ -1444,7 +1803,30 @@ uint32_t tio_obb_model_bucket_count(uint32_t bank, uint32_t bucket)
   return bucket < m.buckets ? m.store->count[bank & 1u][bucket] : 0u;
 }
 
+// The fullest FIFO that some state reaches once every post has landed
 uint32_t tio_obb_model_recovery_level(void)
 {
-  return m.fifo_level;
+  world_t world;
+  uint32_t level = 0;
+
+  ensure_ready();
+  for (unsigned index = 0; index < m.world_count; index++) {
+    world = m.worlds[index];
+    while (world.applied < m.ops_end) {
+      (void)world_step(&world);
+    }
+    level = world.level > level ? world.level : level;
+  }
+  return level;
+}
+
+uint32_t tio_obb_model_recovery_meets(void)
+{
+  return pops_meeting_full;
+}
+
+uint32_t tio_obb_model_recovery_states(void)
+{
+  ensure_ready();
+  return m.worlds_peak;
 }

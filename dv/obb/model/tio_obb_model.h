@@ -186,9 +186,11 @@ void tio_obb_model_fail(uint64_t cycle, const char *format, ...)
     __attribute__((format(printf, 2, 3)));
 void tio_obb_model_count_check(void);
 
-// Called by the book for every counted event and every post try
+// Called by the book for every counted event, every slot of a marked
+// instrument and every CLEAR
 void obb_count(unsigned counter);
-int obb_post_try(unsigned instr);
+void obb_post_slot(unsigned instr);
+void obb_post_clear(unsigned instr);
 
 // Order table and level book
 obb_store_t *obb_store_new(unsigned instruments, unsigned buckets);
@@ -223,6 +225,8 @@ uint32_t tio_obb_model_live_orders(void);
 uint32_t tio_obb_model_bucket(uint32_t bank, uint64_t order_id);
 uint32_t tio_obb_model_bucket_count(uint32_t bank, uint32_t bucket);
 uint32_t tio_obb_model_recovery_level(void);
+uint32_t tio_obb_model_recovery_meets(void);
+uint32_t tio_obb_model_recovery_states(void);
 
 #ifdef __cplusplus
 }

@@ -302,13 +302,13 @@ static void mark(message_t *message)
   }
 }
 
-// A post is tried at the end of every slot of a marked instrument.
+// A post is tried at the end of every slot of a marked instrument that is
+// not posted. The posted bit depends on when pops meet the tries, so the
+// recovery states keep it, and the book's own bit stays clear.
 static void end_slot(message_t *message)
 {
-  obb_instr_t *instr = message->instr;
-
-  if (instr->marked && !instr->posted && obb_post_try(message->instr_index)) {
-    instr->posted = 1;
+  if (message->instr->marked) {
+    obb_post_slot(message->instr_index);
   }
 }
 
@@ -586,6 +586,7 @@ static void apply_clear(message_t *message, obb_undo_t *undo)
   }
   memset(instr, 0, sizeof(*instr));
   instr->unbuilt = 1;
+  obb_post_clear(message->instr_index);
 }
 
 // Each PUBLISH slot judges its own side, so a post for an exhausted ask side

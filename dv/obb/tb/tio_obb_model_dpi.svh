@@ -83,4 +83,9 @@ import "DPI-C" function int unsigned tio_obb_model_bucket_count(
 );
 import "DPI-C" function int unsigned tio_obb_model_recovery_level();
 
+// Recovery pops that met a post try of a full FIFO, and the most recovery
+// states that the model kept at once
+import "DPI-C" function int unsigned tio_obb_model_recovery_meets();
+import "DPI-C" function int unsigned tio_obb_model_recovery_states();
+
 `endif

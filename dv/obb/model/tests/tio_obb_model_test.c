@@ -882,6 +882,201 @@ static void case_bounds(void)
   expect_caught();
 }
 
+// Pops that meet post tries of a full FIFO. The ports do not show which came
+// first, so the model must take both orders and keep checking.
+
+// Builds instruments first to first + 16 and posts the first 16
+static void fill_fifo(unsigned first)
+{
+  reset_block(SIZE, SIZE);
+  write_reg(CTRL, 1, 0, 2);
+  for (unsigned instr = first; instr <= first + 16u; instr++) {
+    build(instr);
+  }
+  for (unsigned instr = first; instr < first + 16u; instr++) {
+    delete_order(instr, 1, 1);
+  }
+  settle();
+}
+
+// Marks the seventeenth instrument and pops while its try is in flight
+static void meet(unsigned first)
+{
+  fill_fifo(first);
+  delete_order(first + 16u, 1, 1);
+  read_reg(RECOVERY, VALID | first, 0);
+  settle();
+}
+
+static void case_recovery_meets(void)
+{
+  unsigned meets = tio_obb_model_recovery_meets();
+
+  begin("pop before a try of a full FIFO");
+  meet(90);
+  expect_value("pops that met a full try", tio_obb_model_recovery_meets() - meets, 1);
+  tio_obb_model_irq(now++, 1);
+  read_reg(COUNTER(15), 0, 0);
+  read_reg(STATUS, 16u << 8, 0);
+  select_book(106, BID);
+  read_reg(BOOK_INFO, MARKED | POSTED, 0);
+  for (unsigned instr = 91; instr <= 106; instr++) {
+    read_reg(RECOVERY, VALID | instr, 0);
+  }
+  read_reg(RECOVERY, 0, 0);
+  expect_clean();
+
+  begin("try of a full FIFO before a pop");
+  meet(90);
+  read_reg(STATUS, 15u << 8, 0);
+  read_reg(COUNTER(15), 1, 0);
+  select_book(106, BID);
+  read_reg(BOOK_INFO, MARKED, 0);
+  delete_order(106, 2, 1);
+  settle();
+  read_reg(COUNTER(15), 1, 0);
+  for (unsigned instr = 91; instr <= 106; instr++) {
+    read_reg(RECOVERY, VALID | instr, 0);
+  }
+  read_reg(RECOVERY, 0, 0);
+  select_book(106, BID);
+  read_reg(BOOK_INFO, MARKED | POSTED, 0);
+  expect_clean();
+
+  begin("order told by the entries alone");
+  meet(90);
+  for (unsigned instr = 91; instr <= 105; instr++) {
+    read_reg(RECOVERY, VALID | instr, 0);
+  }
+  read_reg(RECOVERY, 0, 0);
+  read_reg(COUNTER(15), 1, 0);
+  select_book(106, BID);
+  read_reg(BOOK_INFO, MARKED, 0);
+  expect_clean();
+
+  begin("two pops and two tries of a full FIFO");
+  fill_fifo(90);
+  build(107);
+  delete_order(106, 1, 1);
+  delete_order(107, 1, 1);
+  read_reg(RECOVERY, VALID | 90u, 0);
+  read_reg(RECOVERY, VALID | 91u, 0);
+  settle();
+  read_reg(COUNTER(15), 1, 0);
+  for (unsigned instr = 92; instr <= 105; instr++) {
+    read_reg(RECOVERY, VALID | instr, 0);
+  }
+  read_reg(RECOVERY, VALID | 107u, 0);
+  read_reg(RECOVERY, 0, 0);
+  select_book(106, BID);
+  read_reg(BOOK_INFO, MARKED, 0);
+  select_book(107, BID);
+  read_reg(BOOK_INFO, MARKED | POSTED, 0);
+  expect_clean();
+
+  begin("twenty meets in a row");
+  meets = tio_obb_model_recovery_meets();
+  fill_fifo(90);
+  for (unsigned round = 0; round < 20; round++) {
+    unsigned instr = 110u + round;
+    build(instr);
+    delete_order(instr, 1, 1);
+    read_reg(RECOVERY, VALID | (round < 16 ? 90u + round : 110u + round - 16u), 0);
+    settle();
+    read_reg(STATUS, 16u << 8, 0);
+  }
+  read_reg(COUNTER(15), 0, 0);
+  expect_value("pops that met a full try", tio_obb_model_recovery_meets() - meets, 20);
+  expect_clean();
+
+  begin("CLEAR_ALL after a meet");
+  meet(90);
+  send(CLEAR_ALL, 0, 0, 0, 0, 0, 1);
+  settle();
+  read_reg(STATUS, 0, 0);
+  read_reg(RECOVERY, 0, 0);
+  tio_obb_model_irq(now++, 0);
+  expect_clean();
+
+  // Faults after a meet
+  begin("RECOVERY_OVERFLOW of two after a meet");
+  meet(90);
+  read_reg(COUNTER(15), 2, 0);
+  expect_caught();
+
+  begin("RECOVERY_LEVEL of 14 after a meet");
+  meet(90);
+  read_reg(STATUS, 14u << 8, 0);
+  expect_caught();
+
+  begin("level of the pop-first order with the count of the other");
+  meet(90);
+  read_reg(COUNTER(15), 1, 0);
+  read_reg(STATUS, 16u << 8, 0);
+  expect_caught();
+
+  begin("posted bit clear after the pop came first");
+  meet(90);
+  read_reg(COUNTER(15), 0, 0);
+  select_book(106, BID);
+  read_reg(BOOK_INFO, MARKED, 0);
+  expect_caught();
+
+  begin("posted bit set after the try came first");
+  meet(90);
+  read_reg(COUNTER(15), 1, 0);
+  select_book(106, BID);
+  read_reg(BOOK_INFO, MARKED | POSTED, 0);
+  expect_caught();
+
+  begin("entry out of order after a meet");
+  meet(90);
+  read_reg(RECOVERY, VALID | 106u, 0);
+  expect_caught();
+
+  begin("entry that the try before the pop never pushed");
+  meet(90);
+  read_reg(COUNTER(15), 1, 0);
+  for (unsigned instr = 91; instr <= 106; instr++) {
+    read_reg(RECOVERY, VALID | instr, 0);
+  }
+  expect_caught();
+
+  begin("FIFO that empties early after a meet");
+  meet(90);
+  read_reg(COUNTER(15), 0, 0);
+  for (unsigned instr = 91; instr <= 105; instr++) {
+    read_reg(RECOVERY, VALID | instr, 0);
+  }
+  read_reg(RECOVERY, 0, 0);
+  expect_caught();
+
+  begin("o_irq low after a meet");
+  meet(90);
+  tio_obb_model_irq(now++, 0);
+  expect_caught();
+
+  begin("second try posted while the first overflowed");
+  fill_fifo(90);
+  build(107);
+  delete_order(106, 1, 1);
+  delete_order(107, 1, 1);
+  read_reg(RECOVERY, VALID | 90u, 0);
+  settle();
+  read_reg(COUNTER(15), 1, 0);
+  select_book(107, BID);
+  read_reg(BOOK_INFO, MARKED, 0);
+  select_book(106, BID);
+  read_reg(BOOK_INFO, MARKED, 0);
+  expect_caught();
+
+  begin("meet count after a reset");
+  meet(90);
+  read_reg(STATUS, 16u << 8, 0);
+  tio_obb_model_irq(now++, 1);
+  expect_clean();
+}
+
 // Faults the model must report
 
 static void case_faults(void)
@@ -1251,6 +1446,7 @@ int main(void)
   case_in_flight();
   case_publish_exhaustion();
   case_bounds();
+  case_recovery_meets();
   case_faults();
 
   printf("%u cases, %u failures, %u model checks\n", cases, failures, tio_obb_model_checks());
