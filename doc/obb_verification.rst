@@ -437,6 +437,22 @@ finding of the design review, named in the last column.
        of one and a full FIFO, and from a CLEAR_ALL's flush. With the FIFO
        full each try is either posted or counted, never both.
      - B2
+   * - ``recovery_race``
+     - 48 rounds with the FIFO full: one or two marking DELETEs behind zero
+       to three ADDs of another instrument, then a pop 0 to 15 cycles later.
+       Each try is posted or counted, never both, the posted bit of every
+       marked instrument is read, at least 20 pops must meet a try in
+       flight, and both orders must occur.
+     - B2
+   * - ``clear_leave``
+     - After each of three CLEAR_ALLs, one CLEAR starts the sweep and 14
+       instruments are cleared 9 cycles apart, in both phases of the slot
+       cadence, each given an order and cleared again one round
+       (2 x ``BUCKETS`` cycles) after its first CLEAR plus an offset. Every
+       offset from 6 cycles before the round to 12 after is taken in both
+       phases, so that second CLEARs land in the cycle in which their entry
+       leaves. The order must be gone after the second CLEAR.
+     - B4
    * - ``chain``
      - The builder's stream into the trigger, both models.
      -

@@ -536,6 +536,7 @@ package tio_obb_tb_test_pkg;
   `include "tio_obb_tb_tests_random.svh"
   `include "tio_obb_tb_tests_cover.svh"
   `include "tio_obb_tb_tests_rate.svh"
+  `include "tio_obb_tb_tests_recovery.svh"
 
   function automatic test_base create_test(input string name);
     test_base tests[$];
@@ -570,13 +571,15 @@ package tio_obb_tb_test_pkg;
       test_window_rate           window_rate = new();
       test_sweep_blocked         sweep_blocked = new();
       test_recovery_meets        recovery_meets = new();
+      test_recovery_race         recovery_race = new();
+      test_clear_leave           clear_leave = new();
 
       tests = '{smoke, opcodes, level_cases, full_row, modify_exhaustion, errors_order,
                 errors_level, malformed, unbuilt_errors, recovery_overflow, clear_list,
                 back_to_back, publish_clear_traffic, publish_packets, clear_all, windows_traffic,
                 backpressure_random, backpressure_long, reset_traffic, registers, random_feed,
                 throughput, latency, capacity_random, capacity_sequential, recovery_burst,
-                sweep_blocked, recovery_meets, window_rate};
+                sweep_blocked, recovery_meets, window_rate, recovery_race, clear_leave};
     end
     foreach (tests[index]) begin
       if (tests[index].name == name) begin
