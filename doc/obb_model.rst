@@ -201,9 +201,10 @@ Recovery and interrupt
 
 The block tries a post in a slot of the message, some cycles after its
 handshake, and pops at a ``RECOVERY`` read. The ports do not show the cycle
-of a try. The slot schedule fixes the try at ``RESULT_OFFSET`` (6) cycles
-after its slot starts, but the start of a slot depends on the input buffer,
-maintenance slots and output credits, none of which the ports show. So when
+of a try. The slot schedule puts the try at a fixed offset from the start
+of its slot (the level book's write, ``RESULT_OFFSET`` cycles later), but the
+start of a slot depends on the input buffer, maintenance slots and output
+credits, none of which the ports show. So when
 a pop comes while a message is in flight, the pop may have come before or
 after each of its tries. Where it matters, a try that found the FIFO full
 finds room when the pop came first, posts the instrument and counts nothing,
