@@ -189,9 +189,9 @@ class test_recovery_meets extends test_base;
       expect_recovery_level(1, $sformatf("FIFO of one, offset %0d", offset));
     end
 
-    // Full FIFO. The model cannot tell whether the pop came before the try,
-    // and stops checking RECOVERY until the CLEAR_ALL below, so the test
-    // checks that each try was either posted or counted, never both.
+    // Full FIFO. The model keeps both orders of pop and try open, and the
+    // test checks on top that each try was either posted or counted, never
+    // both.
     overflows = 0;
     for (int unsigned offset = 0; offset < OFFSETS; offset++) begin
       do begin
