@@ -19,7 +19,10 @@ module tb;
   logic                 arb_room;
 
   tio_tb_ctl_if ctl (.i_clk(clk));
-  tio_tb_apb_if apb (.i_clk(clk));
+  tio_tb_apb_if apb (
+    .i_clk  (clk),
+    .i_rst_n(rst_n)
+  );
   tio_tb_axis_if event_axis (.i_clk(clk));
   tio_tb_axis_if beat_axis (.i_clk(clk));
 
@@ -215,16 +218,6 @@ module tb;
     !$isunknown({event_axis.tready, beat_axis.tvalid, apb.pready, arb_staged, arb_credit,
                  arb_grant, arb_room}))
     else fail("unknown control output");
-
-  a_apb_response_known : assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    apb.psel && apb.penable && apb.pready |-> !$isunknown({apb.prdata, apb.pslverr}))
-    else fail("unknown PRDATA or PSLVERR");
-
-  a_apb_access : assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    apb.psel && !(apb.penable && apb.pready) |=>
-      apb.psel && apb.penable && $stable(apb.paddr) && $stable(apb.pwrite) &&
-      $stable(apb.pwdata) && $stable(apb.pstrb))
-    else fail("APB master changed a transfer before PREADY");
 
   a_grant_onehot : assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     $onehot0(arb_grant))

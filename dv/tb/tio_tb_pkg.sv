@@ -132,28 +132,16 @@ package tio_tb_pkg;
     return value;
   endfunction
 
-  // APB4 master
-  class apb_master;
-    virtual tio_tb_apb_if vif;
-    bit                   busy;
-    int unsigned          wait_states;
-
+  // APB4 master with the register sequences
+  class apb_master extends tio_apb_pkg::tio_apb_master #(virtual tio_tb_apb_if, APB_ADDR_W, APB_DATA_W);
     function new(input virtual tio_tb_apb_if vif);
-      this.vif = vif;
+      super.new(vif);
     endfunction
 
-    task automatic start();
-      vif.psel    <= 1'b0;
-      vif.penable <= 1'b0;
-      vif.pwrite  <= 1'b0;
-      vif.paddr   <= '0;
-      vif.pwdata  <= '0;
-      vif.pstrb   <= '0;
-      vif.pprot   <= '0;
-    endtask
+    virtual function void error(input string message);
+      fail(message);
+    endfunction
 
-    // Every call starts just after a rising edge. The lock keeps two threads
-    // of one test from overlapping their transfers.
     task automatic transfer(
       input  bit                    write,
       input  logic [APB_ADDR_W-1:0] addr,
@@ -162,76 +150,9 @@ package tio_tb_pkg;
       output logic [APB_DATA_W-1:0] rdata,
       output logic                  slverr
     );
-      while (busy) begin
-        @(posedge vif.i_clk);
-      end
-      busy = 1'b1;
+      bit done;
 
-      vif.psel    <= 1'b1;
-      vif.penable <= 1'b0;
-      vif.pwrite  <= write;
-      vif.paddr   <= addr;
-      vif.pwdata  <= write ? wdata : $urandom;
-      vif.pstrb   <= write ? strb : 4'h0;
-      vif.pprot   <= 3'($urandom);
-      @(posedge vif.i_clk);
-
-      vif.penable <= 1'b1;
-      wait_states = 0;
-      @(posedge vif.i_clk);
-      while (vif.pready !== 1'b1) begin
-        wait_states++;
-        @(posedge vif.i_clk);
-      end
-      rdata  = vif.prdata;
-      slverr = vif.pslverr;
-
-      vif.psel    <= 1'b0;
-      vif.penable <= 1'b0;
-      busy = 1'b0;
-    endtask
-
-    task automatic read(
-      input  logic [APB_ADDR_W-1:0] addr,
-      output logic [APB_DATA_W-1:0] data,
-      output logic                  slverr
-    );
-      transfer(1'b0, addr, '0, 4'h0, data, slverr);
-    endtask
-
-    task automatic write(
-      input  logic [APB_ADDR_W-1:0] addr,
-      input  logic [APB_DATA_W-1:0] data,
-      output logic                  slverr,
-      input  logic [3:0]            strb = 4'hF
-    );
-      logic [APB_DATA_W-1:0] rdata;
-
-      transfer(1'b1, addr, data, strb, rdata, slverr);
-    endtask
-
-    task automatic read_ok(
-      input  logic [APB_ADDR_W-1:0] addr,
-      output logic [APB_DATA_W-1:0] data
-    );
-      logic slverr;
-
-      read(addr, data, slverr);
-      if (slverr !== 1'b0) begin
-        fail($sformatf("read of 0x%04h got PSLVERR=%b", addr, slverr));
-      end
-    endtask
-
-    task automatic write_ok(
-      input logic [APB_ADDR_W-1:0] addr,
-      input logic [APB_DATA_W-1:0] data
-    );
-      logic slverr;
-
-      write(addr, data, slverr);
-      if (slverr !== 1'b0) begin
-        fail($sformatf("write of 0x%08h to 0x%04h got PSLVERR=%b", data, addr, slverr));
-      end
+      access(write, addr, wdata, strb, rdata, slverr, done);
     endtask
 
     // Register sequences

@@ -18,7 +18,10 @@ module tb_obb;
   logic window_access;
 
   tio_obb_tb_ctl_if ctl (.i_clk(clk));
-  tio_obb_tb_apb_if apb (.i_clk(clk));
+  tio_obb_tb_apb_if apb (
+    .i_clk  (clk),
+    .i_rst_n(rst_n)
+  );
   tio_obb_tb_msg_if msg_axis (.i_clk(clk));
   tio_obb_tb_event_if event_axis (.i_clk(clk));
 
@@ -265,15 +268,5 @@ module tb_obb;
   a_controls_known : assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
     !$isunknown({msg_axis.tready, event_axis.tvalid, apb.pready, irq}))
     else fail("unknown control output");
-
-  a_apb_response_known : assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    apb.psel && apb.penable && apb.pready |-> !$isunknown({apb.prdata, apb.pslverr}))
-    else fail("unknown PRDATA or PSLVERR");
-
-  a_apb_access : assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
-    apb.psel && !(apb.penable && apb.pready) |=>
-      apb.psel && apb.penable && $stable(apb.paddr) && $stable(apb.pwrite) &&
-      $stable(apb.pwdata))
-    else fail("APB master changed a transfer before PREADY");
 
 endmodule

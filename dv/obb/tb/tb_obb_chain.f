@@ -1,12 +1,14 @@
 --timescale 1ps/1ps
 +incdir+dv/obb/tb
 +incdir+dv/tb
++incdir+dv/common
 -f rtl/tio_obt.f
 -f rtl/tio_obb.f
 -f rtl/ram/models.f
 dv/tb/tio_tb_ctl_if.sv
 dv/tb/tio_tb_apb_if.sv
 dv/tb/tio_tb_axis_if.sv
+dv/common/tio_apb_pkg.sv
 dv/tb/tio_tb_pkg.sv
 dv/obb/tb/tio_obb_tb_ctl_if.sv
 dv/obb/tb/tio_obb_tb_apb_if.sv

@@ -267,28 +267,23 @@ package tio_obb_tb_pkg;
   endfunction
 
   // APB4 master
-  class apb_master;
-    virtual tio_obb_tb_apb_if vif;
-    bit                       busy;
-    bit                       abort;
-    int unsigned              wait_states;
-
+  class apb_master extends tio_apb_pkg::tio_apb_master #(virtual tio_obb_tb_apb_if, APB_ADDR_W, APB_DATA_W);
     function new(input virtual tio_obb_tb_apb_if vif);
-      this.vif = vif;
+      super.new(vif);
     endfunction
 
-    task automatic start();
-      vif.psel    <= 1'b0;
-      vif.penable <= 1'b0;
-      vif.pwrite  <= 1'b0;
-      vif.paddr   <= '0;
-      vif.pwdata  <= '0;
-      vif.pstrb   <= '0;
-      vif.pprot   <= '0;
-    endtask
+    virtual function void error(input string message);
+      fail(message);
+    endfunction
 
-    // Starts just after a rising edge. A reset ends a transfer that waits
-    // for PREADY, and done then comes back clear.
+    // The block ignores PSTRB, so every transfer drives a random one
+    virtual function logic [3:0] strobe(
+      input bit         write,
+      input logic [3:0] strb
+    );
+      return 4'($urandom);
+    endfunction
+
     task automatic transfer(
       input  bit                    write,
       input  logic [APB_ADDR_W-1:0] addr,
@@ -297,79 +292,7 @@ package tio_obb_tb_pkg;
       output logic                  slverr,
       output bit                    done
     );
-      while (busy) begin
-        @(posedge vif.i_clk);
-      end
-      busy = 1'b1;
-
-      vif.psel    <= 1'b1;
-      vif.penable <= 1'b0;
-      vif.pwrite  <= write;
-      vif.paddr   <= addr;
-      vif.pwdata  <= write ? wdata : $urandom;
-      vif.pstrb   <= 4'($urandom);
-      vif.pprot   <= 3'($urandom);
-      @(posedge vif.i_clk);
-
-      vif.penable <= 1'b1;
-      wait_states = 0;
-      @(posedge vif.i_clk);
-      while (vif.pready !== 1'b1 && !abort) begin
-        wait_states++;
-        @(posedge vif.i_clk);
-      end
-      done   = vif.pready === 1'b1 && !abort;
-      rdata  = vif.prdata;
-      slverr = vif.pslverr;
-
-      vif.psel    <= 1'b0;
-      vif.penable <= 1'b0;
-      busy = 1'b0;
-    endtask
-
-    task automatic read(
-      input  logic [APB_ADDR_W-1:0] addr,
-      output logic [APB_DATA_W-1:0] data,
-      output logic                  slverr
-    );
-      bit done;
-
-      transfer(1'b0, addr, '0, data, slverr, done);
-    endtask
-
-    task automatic write(
-      input  logic [APB_ADDR_W-1:0] addr,
-      input  logic [APB_DATA_W-1:0] data,
-      output logic                  slverr
-    );
-      logic [APB_DATA_W-1:0] rdata;
-      bit                    done;
-
-      transfer(1'b1, addr, data, rdata, slverr, done);
-    endtask
-
-    task automatic read_ok(
-      input  logic [APB_ADDR_W-1:0] addr,
-      output logic [APB_DATA_W-1:0] data
-    );
-      logic slverr;
-
-      read(addr, data, slverr);
-      if (slverr !== 1'b0) begin
-        fail($sformatf("read of 0x%04h got PSLVERR=%b", addr, slverr));
-      end
-    endtask
-
-    task automatic write_ok(
-      input logic [APB_ADDR_W-1:0] addr,
-      input logic [APB_DATA_W-1:0] data
-    );
-      logic slverr;
-
-      write(addr, data, slverr);
-      if (slverr !== 1'b0) begin
-        fail($sformatf("write of 0x%08h to 0x%04h got PSLVERR=%b", data, addr, slverr));
-      end
+      access(write, addr, wdata, 4'hF, rdata, slverr, done);
     endtask
   endclass
 
