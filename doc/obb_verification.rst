@@ -26,9 +26,10 @@ line on a mismatch.
    * - Component
      - Function
    * - ``apb_master``
-     - APB4 transfers without idle cycles between them. ``PSTRB``, ``PPROT``
-       and the write data of reads are random, because the block ignores
-       them. A reset ends a transfer that waits for ``PREADY``.
+     - The APB4 master that both blocks' testbenches share (``dv/common/``),
+       with no idle cycles between transfers. ``PSTRB``, ``PPROT`` and the
+       write data of reads are random, because the block ignores them. A
+       reset ends a transfer that waits for ``PREADY``.
    * - ``msg_driver``
      - Messages from a queue, each after zero or more idle cycles. Idle
        cycles carry random ``TDATA`` and ``TLAST``.
@@ -85,9 +86,16 @@ The monitor itself checks these rules of the specification:
        handshake.
    * - ``a_event_spare_zero``
      - Event bits that the format does not list are zero.
-   * - ``a_event_known``, ``a_controls_known``, ``a_apb_response_known``
-     - No unknown bits on an event, on the handshake outputs and ``o_irq``,
-       or on a completed APB response.
+   * - ``a_event_known``, ``a_controls_known``
+     - No unknown bits on an event, or on the handshake outputs and
+       ``o_irq``.
+   * - ``a_apb_`` checks of the bus interface
+     - The same APB4 checks as in the trigger's testbench, since both bus
+       interfaces are built from one body. ``PENABLE`` follows a setup
+       phase, the transfer holds until ``PREADY``, no sampled signal is
+       unknown, and ``PSLVERR`` is high only in the last cycle of a
+       transfer. The chained testbenches leave the bus reset open, so there
+       the checks also run in reset.
    * - ``a_reset_idle``
      - ``o_s_tready``, ``o_m_tvalid`` and ``o_pready`` are low in reset.
    * - access time

@@ -24,10 +24,11 @@ line on a mismatch.
    * - Component
      - Function
    * - ``apb_master``
-     - APB4 transfers without idle cycles between them, plus the register
-       sequences of the interface specification (section Register
+     - The APB4 master that both blocks' testbenches share
+       (``dv/common/``), with no idle cycles between transfers, plus the
+       register sequences of the interface specification (section Register
        sequences): map, unmap, kernel, subscribe and credit. ``PPROT`` and
-       the unused write data are random.
+       the unused write data are random, and ``PSTRB`` is zero on reads.
    * - ``event_driver``
      - Level events from a queue. Each event can be preceded by random idle
        cycles, or none for full rate. Idle cycles carry random ``TDATA`` and
@@ -73,14 +74,19 @@ operators ``or``, ``within`` and ``[->N]``.
        handshake.
    * - ``a_beat_last``
      - ``o_m_tlast`` is set on every beat.
-   * - ``a_beat_known``, ``a_controls_known``, ``a_apb_response_known``
-     - No unknown bits on a beat, on the handshake and ``o_arb_`` outputs out
-       of reset, or on a completed APB response.
+   * - ``a_beat_known``, ``a_controls_known``
+     - No unknown bits on a beat, or on the handshake and ``o_arb_`` outputs
+       out of reset.
    * - ``a_reset_idle``
      - ``o_s_tready``, ``o_m_tvalid`` and ``o_pready`` are low while
        ``i_rst_n`` is low.
-   * - ``a_apb_access``
-     - The testbench keeps a transfer stable until ``PREADY``.
+   * - ``a_apb_`` checks of the bus interface
+     - The APB4 rules on both sides, shared with the builder's testbench.
+       ``PENABLE`` is high only with ``PSEL`` and only after a setup phase,
+       and the master holds the whole transfer until ``PREADY``. The
+       request, and ``PREADY``, ``PRDATA`` and ``PSLVERR`` where they are
+       sampled, carry no unknown bits. ``PSLVERR`` is high only in the last
+       cycle of a transfer.
    * - ``a_grant_onehot``
      - ``o_arb_grant`` is one-hot or zero.
    * - ``a_grant_request``
