@@ -28,6 +28,8 @@
       $stable(pstrb) && $stable(pprot))
     else $error("APB master changed a transfer before PREADY");
 
+  // PSTRB is left free on reads, because the builder's testbench drives it
+  // at random there to show that the block ignores it
   a_apb_request_known : assert property (@(posedge i_clk) disable iff (i_rst_n !== 1'b1)
     !$isunknown({psel, penable}) && (psel -> !$isunknown({pwrite, paddr, pstrb, pprot})))
     else $error("unknown APB request");
