@@ -30,10 +30,16 @@ module tb_chain;
   logic                          arb_room;
 
   tio_obb_tb_ctl_if   ctl (.i_clk(clk));
-  tio_obb_tb_apb_if   obb_apb (.i_clk(clk));
+  tio_obb_tb_apb_if obb_apb (
+    .i_clk  (clk),
+    .i_rst_n(rst_n)
+  );
   tio_obb_tb_msg_if   msg_axis (.i_clk(clk));
   tio_obb_tb_event_if link_axis (.i_clk(clk));
-  tio_tb_apb_if       obt_apb (.i_clk(clk));
+  tio_tb_apb_if obt_apb (
+    .i_clk  (clk),
+    .i_rst_n(rst_n)
+  );
   tio_tb_axis_if      beat_axis (.i_clk(clk));
 
   assign rst_n = ctl.rst_n;
