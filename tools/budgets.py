@@ -58,6 +58,15 @@ def sdc_figures(path):
     return figures
 
 
+def fanout_limit(path):
+    """Fan-out limit of the budget synthesis, from its constraints."""
+    with open(path, encoding="utf-8") as handle:
+        limits = re.findall(r"^\s*set_max_fanout\s+(\d+)\s", handle.read(), re.M)
+    if len(limits) != 1:
+        raise BudgetError(f"{path} must set one fan-out limit")
+    return int(limits[0])
+
+
 # Netlist
 
 def strip_comments(text):
@@ -299,12 +308,17 @@ def run_gatesyn(command, log_path, env):
 
 
 def synthesize(args, folder):
+    # gatesyn leaves a net into register and macro data pins unbuffered
+    # whatever its fan-out, unless pin_trees is set. The level book's row
+    # address went to over 160 macro pins on one cell that way and counted as
+    # 13.6 ns, so we buffer such nets from the same fan-out limit as the rest.
     env = dict(os.environ,
                SYNTH_TOP=args.top, SYNTH_FILELIST=args.filelist, SYNTH_STD_LIBS=args.std_libs,
                SYNTH_MACRO_LIBS=args.macro_libs, SYNTH_SDC=args.analysis_sdc, SYNTH_RESET=args.reset,
                SYNTH_DONT_USE=args.dont_use, SYNTH_THREADS=str(args.jobs),
                SYNTH_KEEP=" ".join(args.units), SYNTH_KEEP_IN_PLACE="1", SYNTH_WORDS="0",
-               SYNTH_PARAMETERS=" ".join(args.parameters))
+               SYNTH_PARAMETERS=" ".join(args.parameters),
+               SYNTH_FIGURES=f"pin_trees {fanout_limit(args.analysis_sdc)}")
     env.pop("PORT_BUDGETS", None)
     run_gatesyn(["gatesyn", "tools/synth.tcl", folder], os.path.join(folder, "synth.log"), env)
     return os.path.join(folder, args.top + ".v")

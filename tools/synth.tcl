@@ -6,7 +6,8 @@
 # (modules kept apart), SYNTH_KEEP_IN_PLACE (1 to keep their ports as
 # written, each built in its place), SYNTH_STAGES (a folder for the
 # equivalence check's hints), SYNTH_WORDS (1 for the word-level dump) and
-# SYNTH_PARAMETERS (NAME=VALUE words, of which the top takes those it has).
+# SYNTH_PARAMETERS (NAME=VALUE words, of which the top takes those it has)
+# and SYNTH_FIGURES (NAME VALUE words of set_layout_estimate).
 # PORT_BUDGETS, read by the constraints, names a file outside syn/.
 
 proc setting {name} {
@@ -68,6 +69,12 @@ if {$keep ne "" && [optional SYNTH_KEEP_IN_PLACE] eq "1"} {
 }
 set_design_rules -same_polarity
 set_reset_inputs [setting SYNTH_RESET]
+
+# Layout estimate
+set figures [optional SYNTH_FIGURES]
+if {$figures ne ""} {
+  set_layout_estimate -figures $figures
+}
 
 set sources [read_file_list [setting SYNTH_FILELIST]]
 
