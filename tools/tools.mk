@@ -85,7 +85,7 @@ OBB_GATE_RUN = python3 tools/run_gate.py --netlist $(OBB_PNR_SYNTH_DIR)/$(OBB_PN
   --cell-models '$(GATE_CELL_MODELS)' --build $(OBB_GATE_DIR) \
   --rtl-list rtl/tio_obb.f --tb-list dv/obb/tb/tb_obb.f --tb-top tb_obb --test smoke --seed 1 \
   --tb-package dv/obb/tb/tio_obb_tb_pkg.sv --tb-values $(OBB_TB_SIZES) \
-  --tb-drop obb_cover_bind.sv --tb-extra dv/gate/tio_obb_netlist.sv \
+  --tb-drop obb_cover_bind.sv obb_sched_props.sv obb_egress_props.sv --tb-extra dv/gate/tio_obb_netlist.sv \
   --reset-tb dv/gate/tb_gate_reset_obb.sv --reset-top tb_gate_reset_obb
 OBB_BUDGET_RUN = python3 tools/budgets.py --build $(OBB_BUDGET_DIR) --top $(OBB_PNR_TOP) \
   --units $(OBB_LAYOUT_UNITS) --filelist $(OBB_PNR_LIST) \
