@@ -536,6 +536,7 @@ package tio_obb_tb_test_pkg;
   `include "tio_obb_tb_tests_random.svh"
   `include "tio_obb_tb_tests_cover.svh"
   `include "tio_obb_tb_tests_rate.svh"
+  `include "tio_obb_tb_tests_review.svh"
 
   function automatic test_base create_test(input string name);
     test_base tests[$];
@@ -570,6 +571,11 @@ package tio_obb_tb_test_pkg;
       test_window_rate           window_rate = new();
       test_sweep_blocked         sweep_blocked = new();
       test_recovery_meets        recovery_meets = new();
+      test_review_clear_hold_polls review_clear_hold_polls = new();
+      test_review_clear_burst    review_clear_burst = new();
+      test_review_clear_round_edge review_clear_round_edge = new();
+      test_review_window_edges   review_window_edges = new();
+      test_review_publish_stall  review_publish_stall = new();
 
       tests = '{smoke, opcodes, level_cases, full_row, modify_exhaustion, errors_order,
                 errors_level, malformed, unbuilt_errors, recovery_overflow, clear_list,
@@ -577,6 +583,8 @@ package tio_obb_tb_test_pkg;
                 backpressure_random, backpressure_long, reset_traffic, registers, random_feed,
                 throughput, latency, capacity_random, capacity_sequential, recovery_burst,
                 sweep_blocked, recovery_meets, window_rate};
+      tests = {tests, review_clear_hold_polls, review_clear_burst, review_clear_round_edge,
+               review_window_edges, review_publish_stall};
     end
     foreach (tests[index]) begin
       if (tests[index].name == name) begin
