@@ -399,3 +399,105 @@ class test_review_publish_stall extends test_base;
     expect_counter(CNT_EXHAUSTED, 1, "exhaustion under a held output");
   endtask
 endclass
+
+// One bucket pair filled by an instrument that is then cleared: the ways of
+// the old epoch count as free at once, in the slots right after the CLEAR
+// and before the sweep has been past the pair
+class test_review_full_after_clear extends test_base;
+  localparam int unsigned OWNER = 330;
+  localparam int unsigned TAKER = 331;
+
+  function new();
+    super.new("review_full_after_clear", 30, 200, 100_000);
+  endfunction
+
+  virtual task body();
+    longint unsigned ids[$];
+    order_t          info;
+
+    snapshot();
+    e.build(OWNER);
+    e.build(TAKER);
+    colliding_ids(2 * NUM_WAYS + 1, ids);
+
+    // Sixteen orders fill the pair, and the next ADD finds it full
+    for (int unsigned index = 0; index < 2 * NUM_WAYS; index++) begin
+      void'(e.add(OWNER, side_e'(index % 2), ids[index], 400 + index % 4, 1 + index, 1'b1, 0));
+    end
+    void'(e.add(TAKER, SIDE_BID, ids[2*NUM_WAYS], 200, 1, 1'b1, 0));
+
+    // The CLEAR frees all sixteen ways for the ADDs in the next slots
+    void'(e.clear(OWNER, 1'b1, 0));
+    void'(e.add(TAKER, SIDE_BID, ids[2*NUM_WAYS], 200, 1, 1'b1, 0));
+    for (int unsigned index = 0; index < 2 * NUM_WAYS - 1; index++) begin
+      void'(e.add(TAKER, side_e'(index % 2), ids[index], 210 + index % 3, 2 + index, 1'b1, 0));
+    end
+    void'(e.add(TAKER, SIDE_ASK, ids[2*NUM_WAYS-1], 220, 3, 1'b1, 0));
+    e.settle();
+    expect_counter(CNT_FULL, 2, "pair full before and after the CLEAR");
+    expect_counter(CNT_DUPLICATE, 0, "pair full before and after the CLEAR");
+    check_order(ids[2*NUM_WAYS], 1'b1, TAKER, "first ADD after the CLEAR");
+    check_order(ids[0], 1'b1, TAKER, "id of a cleared order");
+    check_order(ids[2*NUM_WAYS-1], 1'b0, 0, "ADD into the full pair");
+    e.order(ids[2*NUM_WAYS], info);
+    if (info.bank != 0) begin
+      fail($sformatf("first ADD after the CLEAR went to bank %0d, both buckets held no live order",
+                     info.bank));
+    end
+    check_book(OWNER, SIDE_BID, 0, 0, 1'b1, 1'b0, 1'b0, "cleared owner");
+    check_book(TAKER, SIDE_BID, 4, 0, 1'b0, 1'b1, 1'b1, "taker marked by its FULL");
+
+    // The pair empties and fills again under the owner
+    for (int unsigned index = 0; index <= 2 * NUM_WAYS; index++) begin
+      if (index != 2 * NUM_WAYS - 1) begin
+        void'(e.delete_order(TAKER, ids[index], 1'b1, 0));
+      end
+    end
+    e.build(OWNER);
+    for (int unsigned index = 0; index < 2 * NUM_WAYS; index++) begin
+      void'(e.add(OWNER, SIDE_ASK, ids[index], 600 + index, 1, 1'b1, 0));
+    end
+    e.settle();
+    expect_counter(CNT_NOT_FOUND, 0, "pair emptied");
+    expect_counter(CNT_FULL, 2, "pair filled again");
+  endtask
+endclass
+
+// Window writes set up just after a CLEAR_ALL, which complete either before
+// its sweep with the old state or after it with the empty one
+class test_review_clear_all_windows extends test_base;
+  localparam int unsigned INSTR = 340;
+  localparam longint unsigned ORDER = 64'h0CA1_1000;
+
+  function new();
+    super.new("review_clear_all_windows", 10, 100, 100_000);
+  endfunction
+
+  virtual task body();
+    book_t  copy;
+    order_t info;
+
+    snapshot();
+    for (int unsigned round = 0; round < 2; round++) begin
+      e.build(INSTR);
+      void'(e.add(INSTR, SIDE_BID, ORDER + round, 100, 5, 1'b0, 0));
+      void'(e.add(INSTR, SIDE_BID, ORDER + 8 + round, 101, 6, 1'b1, 0));
+      e.settle();
+      void'(e.add(INSTR, SIDE_BID, ORDER + 16 + round, 99, 7, 1'b0, 0));
+      void'(e.clear_all(round == 0, 0));
+      void'(e.add(INSTR, SIDE_ASK, ORDER + 24 + round, 300, 8, 1'b1, 0));
+      e.cycles(1 + 2 * round);
+      if (round == 0) begin
+        e.book(INSTR, SIDE_BID, copy);
+      end else begin
+        e.order(ORDER + round, info);
+      end
+      e.settle();
+      e.wait_sweep();
+      check_order(ORDER + round, 1'b0, 0, "order before the CLEAR_ALL");
+      check_order(ORDER + 24 + round, 1'b1, INSTR, "order after the CLEAR_ALL");
+      check_book(INSTR, SIDE_BID, 0, 0, 1'b1, 1'b0, 1'b0, "after the CLEAR_ALL");
+    end
+    expect_counter(CNT_CLEAR_ALL, 2, "CLEAR_ALL windows");
+  endtask
+endclass
