@@ -578,6 +578,7 @@ package tio_obb_tb_test_pkg;
       test_review_publish_stall  review_publish_stall = new();
       test_review_full_after_clear review_full_after_clear = new();
       test_review_clear_all_windows review_clear_all_windows = new();
+      test_review_sweep_meets_add review_sweep_meets_add = new();
 
       tests = '{smoke, opcodes, level_cases, full_row, modify_exhaustion, errors_order,
                 errors_level, malformed, unbuilt_errors, recovery_overflow, clear_list,
@@ -587,7 +588,7 @@ package tio_obb_tb_test_pkg;
                 sweep_blocked, recovery_meets, window_rate};
       tests = {tests, review_clear_hold_polls, review_clear_burst, review_clear_round_edge,
                review_window_edges, review_publish_stall, review_full_after_clear,
-               review_clear_all_windows};
+               review_clear_all_windows, review_sweep_meets_add};
     end
     foreach (tests[index]) begin
       if (tests[index].name == name) begin

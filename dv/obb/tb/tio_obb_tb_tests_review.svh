@@ -501,3 +501,73 @@ class test_review_clear_all_windows extends test_base;
     expect_counter(CNT_CLEAR_ALL, 2, "CLEAR_ALL windows");
   endtask
 endclass
+
+// The sweep steps on a bucket in the slot right after an ADD that writes a
+// new order into that bucket, over a dead way of a cleared instrument. After
+// reset the sweep starts at bucket 0 with the first list entry, and an ADD in
+// the sweep's tile stops it for its own slot, so ADDs into buckets 0, 1, 2
+// and so on, each followed by a close slot, meet the sweep in every pair.
+class test_review_sweep_meets_add extends test_base;
+  localparam int unsigned CLEARED = 350;
+  localparam int unsigned ADDER = 351;
+  localparam int unsigned STEPS = 24;
+
+  function new();
+    super.new("review_sweep_meets_add", 40, 300, 100_000);
+  endfunction
+
+  function automatic longint unsigned id_in_bucket(input int unsigned bucket);
+    logic [63:0]     x;
+    longint unsigned order_id;
+
+    x = {$urandom, $urandom};
+    x[TB_BUCKET_W-1:0] = '0;
+    x[TB_BUCKET_W-1:0] = TB_BUCKET_W'(bucket ^ fold(x, TB_BUCKETS));
+    order_id = spec_unmix(0, x);
+    if (tio_obb_model_bucket(0, order_id) != bucket) begin
+      fail($sformatf("id 0x%016h is in bank 0 bucket %0d, not %0d", order_id,
+                     tio_obb_model_bucket(0, order_id), bucket));
+    end
+    return order_id;
+  endfunction
+
+  virtual task body();
+    longint unsigned dead[STEPS];
+    longint unsigned fresh[STEPS];
+    order_t          info;
+
+    snapshot();
+    e.build(CLEARED);
+    e.build(ADDER);
+    for (int unsigned bucket = 0; bucket < STEPS; bucket++) begin
+      dead[bucket]  = id_in_bucket(bucket);
+      fresh[bucket] = id_in_bucket(bucket);
+      void'(e.add(CLEARED, SIDE_BID, dead[bucket], 700 + bucket, 1, 1'b1, 0));
+    end
+    e.settle();
+
+    // The first CLEAR since reset starts the sweep at bucket 0
+    void'(e.clear(CLEARED, 1'b0, 0));
+    for (int unsigned bucket = 0; bucket < STEPS; bucket++) begin
+      void'(e.add(ADDER, side_e'(bucket % 2), fresh[bucket], 800 + bucket, 2 + bucket, 1'b0, 0));
+      void'(e.send(e.make(4'd11, ADDER, SIDE_BID, 0, 0, 0), 1'b1, 0));
+    end
+    e.settle();
+    expect_counter(CNT_MALFORMED, STEPS, "close slots");
+    expect_counter(CNT_FULL, 0, "ADDs over dead ways");
+
+    for (int unsigned bucket = 0; bucket < STEPS; bucket++) begin
+      e.order(fresh[bucket], info);
+      if (!info.found || info.instr != ADDER || info.bank != 0) begin
+        fail($sformatf("order in bucket %0d: found=%0d instr %0d bank %0d, expected in bank 0",
+                       bucket, info.found, info.instr, info.bank));
+      end
+    end
+    for (int unsigned bucket = 0; bucket < STEPS; bucket++) begin
+      void'(e.delete_order(ADDER, fresh[bucket], 1'b1, 0));
+    end
+    e.settle();
+    expect_counter(CNT_NOT_FOUND, 0, "orders written as the sweep passed");
+    check_book(ADDER, SIDE_BID, 0, 0, 1'b0, 1'b0, 1'b0, "every order removed");
+  endtask
+endclass
