@@ -13,9 +13,11 @@ module tio_obb_clear_list
   input logic i_rst_n,
   input logic i_flush,
 
-  // CLEAR permission for the instrument at the head of the ingress
+  // CLEAR permission for the instrument at the head of the ingress, with the
+  // CLEAR of i_busy_instr in flight while i_clear_busy is high
   input  instr_t i_clear_instr,
   input  logic   i_clear_busy,
+  input  instr_t i_busy_instr,
   output logic   o_clear_ok,
 
   // CLEAR of i_update_instr, whose epoch was i_update_epoch
@@ -66,9 +68,15 @@ module tio_obb_clear_list
   logic        [CLEAR_LIST_DEPTH-1:0] query_hit;
   logic        [CLEAR_LIST_DEPTH-1:0] update_hit;
   logic        [CLEAR_LIST_DEPTH-1:0] at_limit;
+  logic        [CLEAR_LIST_DEPTH-1:0] at_limit_after;
+  logic        [CLEAR_LIST_DEPTH-1:0] busy_hit;
+  logic        [CLEAR_LIST_DEPTH-1:0] free_mask;
+  logic                               two_free;
+  logic                               busy_same;
+  logic                               busy_takes_entry;
   logic        [CLEAR_LIST_DEPTH-1:0] round_done;
   logic        [CLEAR_LIST_DEPTH-1:0] retire;
-  logic        [CLEAR_LIST_DEPTH-1:0] retire_wait_r   [2];
+  logic        [CLEAR_LIST_DEPTH-1:0] retire_wait_r    [2];
   logic                               list_full;
   logic        [         ENTRY_W-1:0] free_entry;
   position_t                          next_after_step;
@@ -84,9 +92,11 @@ module tio_obb_clear_list
             (EPOCH_W'(epoch) - entry_r[entry].oldest)
             < (entry_r[entry].current - entry_r[entry].oldest);
       end
-      at_limit[entry]   = entry_r[entry].current + 1'b1 == entry_r[entry].oldest;
-      query_hit[entry]  = entry_r[entry].valid && entry_r[entry].instr == i_clear_instr;
+      at_limit[entry] = entry_r[entry].current + 1'b1 == entry_r[entry].oldest;
+      at_limit_after[entry] = entry_r[entry].current + EPOCH_W'(2) == entry_r[entry].oldest;
+      query_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_clear_instr;
       update_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_update_instr;
+      busy_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_busy_instr;
     end
   end
 
@@ -95,8 +105,25 @@ module tio_obb_clear_list
   assign o_position = position_r;
   assign o_sweep_req = sweep_req_r;
 
-  // CLEAR permission
-  assign o_clear_ok = !i_clear_busy && ((|query_hit) ? !(|(query_hit & at_limit)) : !list_full);
+  // CLEAR permission. The CLEAR in flight is counted as if its update had
+  // landed: one more stale epoch for its own instrument, or one entry fewer
+  // when it starts an entry.
+  assign free_mask = ~o_entry_valid;
+  assign two_free = |(free_mask & (free_mask - 1'b1));
+  assign busy_same = i_clear_busy && i_busy_instr == i_clear_instr;
+  assign busy_takes_entry = i_clear_busy && !(|busy_hit);
+
+  always_comb begin
+    if (|query_hit) begin
+      o_clear_ok = !(|(query_hit & (busy_same ? at_limit_after : at_limit)));
+    end else if (busy_same) begin
+      o_clear_ok = 1'b1;
+    end else if (busy_takes_entry) begin
+      o_clear_ok = two_free;
+    end else begin
+      o_clear_ok = !list_full;
+    end
+  end
 
   // Lowest free entry
   always_comb begin
@@ -221,6 +248,9 @@ module tio_obb_clear_list
       entry_r[entry].valid |-> entry_r[entry].current != entry_r[entry].oldest);
   end
 
+  a_update_was_busy :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_update |-> i_clear_busy && i_busy_instr == i_update_instr);
   a_update_has_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_update |-> (|update_hit) || !list_full);

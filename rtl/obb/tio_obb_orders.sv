@@ -219,6 +219,7 @@ module tio_obb_orders
   way_mask_t                                read_live            [NUM_BANKS];
   way_mask_t                                sweep_live           [NUM_BANKS];
   logic                                     clear_busy;
+  instr_t                                   clear_busy_instr;
   logic                                     clear_update;
   logic                                     sweep_active;
   bucket_index_t                            sweep_position;
@@ -692,8 +693,11 @@ module tio_obb_orders
     end
   end
 
+  // CLEAR in flight, which the clear check counts until its list update lands
   assign clear_busy = (s1_valid_r && s1_slot_r.kind == SLOT_CLEAR)
       || (s2_valid_r && s2_slot_r.kind == SLOT_CLEAR);
+  assign clear_busy_instr = (s1_valid_r && s1_slot_r.kind == SLOT_CLEAR) ? s1_slot_r.instr
+      : s2_slot_r.instr;
 
   // Bucket register and stage S+3
   always_ff @(posedge i_clk) begin
@@ -760,6 +764,7 @@ module tio_obb_orders
     .i_flush       (i_flush),
     .i_clear_instr (i_clear_instr),
     .i_clear_busy  (clear_busy),
+    .i_busy_instr  (clear_busy_instr),
     .o_clear_ok    (o_clear_ok),
     .i_update      (clear_update),
     .i_update_instr(s2_slot_r.instr),
