@@ -57,6 +57,8 @@ module tio_obb_ingress
   localparam logic [RUN_W-1:0] RUN_MAX = RUN_W'(MAINT_INTERVAL - 1);
   localparam logic [RUN_W-1:0] RUN_PAIR_MAX = RUN_W'(MAINT_INTERVAL - 2);
   localparam logic [INIT_ADDR_W-1:0] INIT_LAST = INIT_ADDR_W'(INIT_DEPTH - 1);
+  localparam int unsigned YIELD_CYCLES = 2 * MAINT_INTERVAL - 6;
+  localparam int unsigned LOOKUP_WAIT_W = $clog2(YIELD_CYCLES + 1);
 
   typedef enum logic [1:0] {
     STATE_RUN   = 2'd0,
@@ -132,6 +134,14 @@ module tio_obb_ingress
   slot_t                             slot_nxt;
   logic                              book_issued_r;
   logic                              order_issued_r;
+
+  // Order lookups against the sweep
+  logic                              clear_held;
+  logic                              lookup_late;
+  logic                              carry_order;
+  logic                              lookup_due;
+  logic                              lookup_held_r;
+  logic       [   LOOKUP_WAIT_W-1:0] lookup_wait_r;
 
   // Drain and sweep
   logic       [         DRAIN_W-1:0] drain_r;
@@ -274,7 +284,8 @@ module tio_obb_ingress
   assign decide = (state_r == STATE_RUN) && !slot_valid_r;
   assign maint_wait = i_book_req || i_order_req || i_sweep_req;
   assign credit_ok = head.pair ? (credit_r > CREDIT_W'(1)) : (credit_r != '0);
-  assign maint_ok = !maint_wait || (head.pair ? (run_r < RUN_PAIR_MAX) : (run_r < RUN_MAX));
+  assign maint_ok = !lookup_due
+      && (!maint_wait || (head.pair ? (run_r < RUN_PAIR_MAX) : (run_r < RUN_MAX)));
   assign clear_ok = (head.kind != SLOT_CLEAR) || i_clear_ok;
   assign publish_ok = (head.kind != SLOT_PUBLISH) || !pub_busy_r;
   assign first_go = buffer_valid_r[0] && !second_r && credit_ok && maint_ok && clear_ok
@@ -287,6 +298,32 @@ module tio_obb_ingress
   assign issue_message = issue_first || issue_second;
   assign issue_maint = decide && !issue_message;
   assign pop = issue_second || (issue_first && !head.pair);
+
+  // An order lookup reads the banks and keeps the sweep off their tiles, so
+  // it yields its maintenance slot to the sweep while a CLEAR waits for the
+  // sweep's round, and in the slot that the sweep asked for. It stops
+  // yielding to a request after YIELD_CYCLES, which keeps the window write
+  // within 64 cycles while the sweep still gets one of every two
+  // maintenance slots. A lookup held back by a CLEAR takes the first slot
+  // after the CLEAR may go, ahead of it.
+  assign clear_held = buffer_valid_r[0] && !second_r && (head.kind == SLOT_CLEAR) && !i_clear_ok;
+  assign lookup_late = lookup_held_r || (lookup_wait_r >= LOOKUP_WAIT_W'(YIELD_CYCLES));
+  assign carry_order = i_order_req && !clear_held && (!i_sweep_req || lookup_late);
+  assign lookup_due = i_order_req && lookup_held_r && !clear_held;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_order_req || (issue_maint && carry_order)) begin
+      lookup_held_r <= 1'b0;
+      lookup_wait_r <= '0;
+    end else begin
+      if (issue_maint && clear_held) begin
+        lookup_held_r <= 1'b1;
+      end
+      if (!lookup_late) begin
+        lookup_wait_r <= lookup_wait_r + LOOKUP_WAIT_W'(1);
+      end
+    end
+  end
 
   // Slot
   always_comb begin
@@ -320,7 +357,7 @@ module tio_obb_ingress
       slot_nxt.order_id = i_order_id;
       slot_nxt.order_mix = mix_order_id_banks(i_order_id);
       slot_nxt.book     = i_book_req;
-      slot_nxt.order    = i_order_req;
+      slot_nxt.order    = carry_order;
     end
   end
 
@@ -332,7 +369,7 @@ module tio_obb_ingress
     end else begin
       slot_valid_r   <= decide;
       book_issued_r  <= issue_maint && i_book_req;
-      order_issued_r <= issue_maint && i_order_req;
+      order_issued_r <= issue_maint && carry_order;
     end
   end
 
@@ -447,12 +484,13 @@ module tio_obb_ingress
   assign o_msg_count = msg_count_r;
 
 `ifndef SYNTHESIS
-  logic   [RUN_W:0] waited_slots_r;
-  logic             pub_open_r;
-  slot_t            prev_slot_r;
-  logic             pair_match;
-  logic             past_clear_ok_r;
-  instr_t           past_clear_instr_r;
+  logic   [  RUN_W:0] waited_slots_r;
+  logic               pub_open_r;
+  slot_t              prev_slot_r;
+  logic               pair_match;
+  logic               past_clear_ok_r;
+  instr_t             past_clear_instr_r;
+  logic   [RUN_W+1:0] lookup_slots_r;
 
   // Message slots started while a maintenance request waited, since the last
   // maintenance slot
@@ -463,6 +501,15 @@ module tio_obb_ingress
       waited_slots_r <= '0;
     end else if (issue_message) begin
       waited_slots_r <= waited_slots_r + (RUN_W + 1)'(1);
+    end
+  end
+
+  // Message slots started while an order lookup waited
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_order_req || (issue_maint && carry_order)) begin
+      lookup_slots_r <= '0;
+    end else if (issue_message) begin
+      lookup_slots_r <= lookup_slots_r + (RUN_W + 2)'(1);
     end
   end
 
@@ -587,6 +634,12 @@ module tio_obb_ingress
   ) && $stable(
       i_book_side
   ));
+  a_lookup_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    lookup_slots_r < (RUN_W + 2)'(2 * MAINT_INTERVAL));
+  a_lookup_after_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide && lookup_due && !second_r |=> o_order_issued);
   a_order_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_order_req && !o_order_issued |=> i_order_req && $stable(
