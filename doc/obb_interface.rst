@@ -420,14 +420,18 @@ these stalls:
 * A maintenance slot for a window read, or for the order table's sweep, at
   most one in every 16 slots while such work waits.
 * A CLEAR waits while the clear list is full (16 instruments) or while its
-  instrument already has three older epochs on the list. An entry leaves the
-  list one sweep round after its instrument's latest CLEAR. A round steps
-  through every bucket pair. While a CLEAR waits, every slot is a
-  maintenance slot and the sweep steps in each, so a CLEAR is held at most
-  2 x ``BUCKETS`` + 64 cycles (8,256 at the default size). Under random
-  traffic a round takes about 2 to 3 x ``BUCKETS`` cycles, and at most
-  64 x ``BUCKETS`` cycles whatever the traffic, because the sweep makes a
-  step at least every 32 slots.
+  instrument already has three older epochs on the list. A CLEAR that has
+  started counts as listed, so a CLEAR right behind another one waits only
+  when the first takes the last free entry or the third epoch. Otherwise
+  CLEARs start one a slot like other messages. An entry leaves the list one
+  sweep round after its instrument's latest CLEAR. A round steps through
+  every bucket pair. While a CLEAR waits, every slot is a maintenance slot,
+  no order window read is served, and the sweep steps in each slot, so a
+  CLEAR is held at most 2 x ``BUCKETS`` + 64 cycles (8,256 at the default
+  size). Under random traffic a round takes about 2 to 3 x ``BUCKETS``
+  cycles, and at most 64 x ``BUCKETS`` cycles whatever the traffic, because
+  the sweep makes a step at least every 32 slots, also while order window
+  reads keep coming.
 * A PUBLISH waits until the previous PUBLISH's 32 events have left the
   publish serializer. The last of them can still be held as the newest event
   of an open packet.
@@ -608,6 +612,13 @@ holds at most two, so the copy can miss at most the two newest messages
 accepted before the setup cycle. While the stream runs, a window write
 completes within 64 cycles of its setup cycle, or later if it meets the
 memory sweep after reset or a CLEAR_ALL.
+
+An ``ORDER_ID_HI`` write can also meet a CLEAR that waits (see Rates, order
+and flow control). The order lookup then waits until the CLEAR may start,
+and it is served before the CLEAR. Such a write completes within 64 cycles
+of its setup cycle plus the time that the CLEAR waits, which is at most
+2 x ``BUCKETS`` + 128 cycles (8,320 at the default size). A ``BOOK_SEL``
+write is not held by a CLEAR.
 
 Requests that meet
 ------------------
