@@ -6,8 +6,8 @@ pipeline and when. It accepts one order message per beat on the 256-bit
 stream, decodes and checks it at the port, keeps it in a two-entry input
 buffer and turns it into one or two slots for the order table. It starts a
 slot every second cycle. When the head message can go, the slot is the head's
-next slot, and otherwise it is a maintenance slot that carries any window
-request that waits. The unit also counts output credits, holds back CLEAR and
+next slot, and otherwise it is a maintenance slot that carries the window
+requests that wait. The unit also counts output credits, holds back CLEAR and
 PUBLISH messages while the order table or the egress cannot take them, and
 runs the memory sweep after reset and for a CLEAR_ALL. The external rules are
 in the Tioga-OBB interface specification, and the slot schedule is in the
@@ -108,8 +108,9 @@ consecutive slot cycles.
 
 A maintenance slot (``SLOT_MAINT``) has ``book`` set with ``instr`` and
 ``side`` from the book request, and ``order`` set with ``order_id`` from the
-order request, for every request that waits in its decision cycle. Its other
-fields are zero. ``o_book_issued`` and ``o_order_issued`` pulse in the cycle
+order request, for every request that waits in its decision cycle. An order
+request can give its slot to the order table's sweep (see Order lookups and
+the sweep), and then ``order`` stays clear. Its other fields are zero. ``o_book_issued`` and ``o_order_issued`` pulse in the cycle
 of that slot.
 
 Scheduler
@@ -173,11 +174,45 @@ The scheduler reads the requests in its decision cycle and the issued pulse
 comes in the slot cycle. The register unit must drop its request in the cycle
 after the pulse, or the next maintenance slot carries it again.
 
+Order lookups and the sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An order lookup reads both banks of the order table, and the sweep may not
+step on a tile that the slot reads. At ``BUCKETS`` = 256 the bank is one
+tile, so a maintenance slot with a lookup never lets the sweep step, and at
+the default size it blocks the sweep when the sweep stands on one of the
+lookup's two tiles. We do not know the tiles here, so the lookup gives up
+the whole slot in two cases:
+
+* A CLEAR waits at the head (``i_clear_ok`` low). Every slot is then a
+  maintenance slot, and the sweep must step in each of them to keep the
+  CLEAR's hold within one round. The lookup waits until the CLEAR may go,
+  and then takes the next slot, ahead of the CLEAR, whatever the sweep asks.
+* ``i_sweep_req`` is high and the lookup has waited fewer than
+  ``YIELD_CYCLES`` (26) cycles. A lookup that has waited longer keeps the
+  slot.
+
+The limit of 26 cycles does two things. A lookup that gives way has waited at
+most 25 cycles since its request rose, the next maintenance slot is decided
+at most 32 cycles later, and the write completes five cycles after that
+decision. With the cycle from the setup to the request, the write completes
+within 1 + 25 + 32 + 5 = 63 cycles of its setup cycle. And the register unit
+raises a new request no earlier than six cycles after the slot of the
+previous lookup, so the new lookup has waited at most 25 cycles at the next
+maintenance slot and gives way if the sweep asks. The
+sweep therefore gets at least one maintenance slot in two, and steps at
+least every 32 slots, under any traffic.
+
+For example, at ``BUCKETS`` = 256 with ADDs at full rate and software that
+reads the order window in a loop, the maintenance slots alternate: the sweep
+steps in one, the lookup of the next read goes in the following one.
+
 CLEAR
 ~~~~~
 
 ``i_clear_ok`` is sampled in the decision cycle, one cycle before the CLEAR
-slot. The CLEAR leaves the buffer at that decision, but ``o_clear_instr``
+slot. The order table counts a CLEAR in flight as if it had reached the
+list, so a CLEAR can follow a CLEAR in the next slot. The CLEAR leaves the buffer at that decision, but ``o_clear_instr``
 keeps its instrument through the slot cycle, so the order table sees the
 CLEAR's instrument in both cycles. In the cycle after the slot,
 ``o_clear_instr`` moves on to the new head.
@@ -317,3 +352,9 @@ rely on are:
        the first sweep cycle
    * - ``a_book_req_held``, ``a_order_req_held``
      - A window request and its fields stay until its issued pulse
+   * - ``a_lookup_bound``
+     - Fewer than 2 x ``MAINT_INTERVAL`` message slots pass a waiting order
+       lookup
+   * - ``a_lookup_after_clear``
+     - A lookup held back by a waiting CLEAR takes the first slot after the
+       CLEAR may go

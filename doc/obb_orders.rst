@@ -207,11 +207,25 @@ list only moves ``current`` and ``position``. Since the epoch has four values,
 an entry can carry at most three stale epochs, and a fourth CLEAR would make
 ``current`` equal to ``oldest``.
 
-``o_clear_ok`` is high for ``i_clear_instr`` when no CLEAR is in S+1 or S+2,
-and either the instrument has an entry whose ``current`` + 1 is not
-``oldest``, or the instrument has none and an entry is free. The list has 16
-entries. A CLEAR updates the list at its S+2, so the slot after a CLEAR
-already judges liveness with the new entry.
+``o_clear_ok`` is high for ``i_clear_instr`` when the instrument has an entry
+whose ``current`` + 1 is not ``oldest``, or when the instrument has none and
+an entry is free. The list has 16 entries. A CLEAR updates the list at its
+S+2, so the slot after a CLEAR already judges liveness with the new entry.
+The ingress asks in the cycle before a slot and the slot cycle itself, when
+a CLEAR in the slot before is in S+1 or S+2 and not yet in the list. The
+check counts that CLEAR as if its update had landed:
+
+* for the same instrument, an entry at ``current`` + 2 = ``oldest`` is at
+  the limit, and an instrument without an entry gets one from that CLEAR,
+* for another instrument without an entry, two free entries are needed when
+  the CLEAR in flight starts an entry of its own, one otherwise.
+
+So CLEARs of different instruments go one a slot while the list has room.
+For example, with 14 entries taken, a CLEAR of a new instrument A and then
+one of a new instrument B go in consecutive slots, and a CLEAR of a third new
+instrument right behind B waits until an entry leaves. The check compares
+the head's instrument and the instrument in flight with all 16 entries, from
+registers only.
 
 The liveness check compares the instrument of all 16 ways with all 16
 entries, which is 256 12-bit compares per bank. The stale epochs of each entry
@@ -254,9 +268,12 @@ and the write-back restarts the entry, which then stays.
 When the list has an entry and eight slots in a row pass without a step, the
 unit raises ``o_sweep_req``, and it drops the request at the next step. The
 ingress then gives at least one maintenance slot in every ``MAINT_INTERVAL``
-slots, so the sweep steps at least every 32 slots. While a CLEAR waits the
-ingress sends only maintenance slots and the sweep steps in each, so a held
-CLEAR waits at most one round of 2 x ``BUCKETS`` cycles plus a few slots.
+slots. An order lookup in that slot would keep the sweep off its tiles, so
+the ingress holds back a lookup that has waited only a short time, and the
+sweep steps at least every 32 slots (see the ingress page, Order lookups and
+the sweep). While a CLEAR waits the ingress sends only maintenance slots
+without lookups, and the sweep steps in each, so a held CLEAR waits at most
+one round of 2 x ``BUCKETS`` cycles plus a few slots.
 Under random traffic at the default size a reading slot blocks the sweep's
 tile with a chance of about one in eight, so we expect
 rounds of a little over 2 x ``BUCKETS`` cycles and about nine entries on the
@@ -354,11 +371,15 @@ compared.
 Besides random traffic it runs CLEAR storms over 24 instruments, a phase with
 one CLEAR every 512 slots that must never wait, flush and reset in the middle
 of traffic, and sweep rounds in which every bank 0 bucket holds a dead order.
+In the storms a quarter of the CLEARs repeat the instrument of the CLEAR
+before, so that some instruments reach the epoch limit.
 After each round every live order and every dead one is read back through the
 order window, and the dead ids are added again. The clear list is checked
-from outside: ``o_clear_ok`` must be low after a CLEAR, when 16 instruments
-were cleared less than a round ago, and when an instrument's last three
-CLEARs came less than a round apart. A CLEAR held longer than
+from outside: ``o_clear_ok`` must be low when 16 instruments were cleared
+less than a round ago, and when an instrument's last three CLEARs came less
+than a round apart. Every slot also compares ``o_clear_ok`` with the
+answer that the list entries give when the CLEAR of the slot before is
+counted in, so a CLEAR behind a CLEAR must go whenever the list has room. A CLEAR held longer than
 2 x ``BUCKETS`` + 64 cycles fails the test.
 
 Before the random phases, directed cases aim at the points where the sweep
@@ -391,8 +412,8 @@ are checked by the reference table and the order window alone.
      - A CLEAR whose own slot's step reads a pair with one of its orders, and
        an ADD of that id by the same instrument in the next slot.
    * - CLEAR burst
-     - Fifteen CLEARs, then two back to back, of which the second waits for
-       a free entry.
+     - Seventeen CLEARs of new instruments back to back. Sixteen fill the
+       list one a slot, and the last waits for a free entry.
    * - Epoch limit
      - An instrument with two stale epochs takes a third CLEAR and waits with
        a fourth, whose epoch equals the first one's. The first order must
