@@ -141,6 +141,8 @@ module tb_orders_core
   seq_t            seq;
   order_id_t       last_id;
   bit              last_was_clear;
+  instr_t          last_clear_instr;
+  instr_t          storm_instr;
   longint unsigned slots_since_clear;
   int unsigned     seed;
 
@@ -600,6 +602,43 @@ module tb_orders_core
     return recent >= CLEAR_LIST_DEPTH;
   endfunction
 
+  // The clear check from the list entries, with the CLEAR of the previous
+  // slot counted as if its update had landed. A CLEAR behind a CLEAR must go
+  // whenever the list then has room.
+  function automatic bit clear_allowed(input instr_t instr);
+    int unsigned free;
+    bit          listed;
+    bit          limit;
+    bit          busy_listed;
+    bit          busy_same;
+    free        = 0;
+    listed      = 1'b0;
+    limit       = 1'b0;
+    busy_listed = 1'b0;
+    busy_same   = last_was_clear && last_clear_instr == instr;
+    for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
+      if (!dut.u_clear_list.entry_r[entry].valid) begin
+        free++;
+      end else begin
+        if (dut.u_clear_list.entry_r[entry].instr == instr) begin
+          listed = 1'b1;
+          limit = epoch_t'(dut.u_clear_list.entry_r[entry].current + (busy_same ? 2 : 1))
+              == dut.u_clear_list.entry_r[entry].oldest;
+        end
+        if (last_was_clear && dut.u_clear_list.entry_r[entry].instr == last_clear_instr) begin
+          busy_listed = 1'b1;
+        end
+      end
+    end
+    if (listed) begin
+      return !limit;
+    end
+    if (busy_same) begin
+      return 1'b1;
+    end
+    return free >= ((last_was_clear && !busy_listed) ? 2 : 1);
+  endfunction
+
   // Messages
   function automatic instr_t pick_instr();
     if (chance(85)) begin
@@ -669,8 +708,11 @@ module tb_orders_core
     case (phase)
       PHASE_STORM: begin
         if (chance(30)) begin
+          // Repeat an instrument now and then, so that some reach the epoch
+          // limit while the list still has room
           m.kind = SLOT_CLEAR;
-          m.instr = instr_t'(urange(0, HOT_INSTRUMENTS - 1));
+          m.instr = chance(25) ? storm_instr : instr_t'(urange(0, HOT_INSTRUMENTS - 1));
+          storm_instr = m.instr;
           return m;
         end
       end
@@ -830,8 +872,9 @@ module tb_orders_core
     #1ps;
 
     // Permission checks before any slot is chosen
-    if (last_was_clear && clear_ok) begin
-      error("o_clear_ok high while a CLEAR is in flight");
+    if (clear_ok != clear_allowed(clear_instr)) begin
+      error($sformatf("o_clear_ok %0d for instrument %0d, expected %0d from the list", clear_ok,
+                      clear_instr, !clear_ok));
     end
     must_wait = clear_must_wait(clear_instr, at_limit);
     if (must_wait && clear_ok) begin
@@ -917,6 +960,7 @@ module tb_orders_core
     end
 
     last_was_clear = s.kind == SLOT_CLEAR;
+    last_clear_instr = s.instr;
     slots_since_clear++;
     phase_slots++;
     slot_valid = 1'b1;
@@ -1161,14 +1205,16 @@ module tb_orders_core
       clear_instr = s.instr;
     end
     #1ps;
-    if (last_was_clear && clear_ok) begin
-      error("o_clear_ok high while a CLEAR is in flight");
+    if (clear_ok != clear_allowed(clear_instr)) begin
+      error($sformatf("o_clear_ok %0d for instrument %0d, expected %0d from the list", clear_ok,
+                      clear_instr, !clear_ok));
     end
     if (clear_must_wait(clear_instr, at_limit) && clear_ok) begin
       error($sformatf("o_clear_ok high for instrument %0d, which the full list must hold back",
                       clear_instr));
     end
     last_was_clear = s.kind == SLOT_CLEAR;
+    last_clear_instr = s.instr;
     slot_valid = 1'b1;
     slot = with_mix(s);
     reference_slot(s);
@@ -1445,8 +1491,8 @@ module tb_orders_core
     act_message(SLOT_ADD, first, held);
   endfunction
 
-  // Fifteen CLEARs fill the list but one entry, and two more follow back to
-  // back, of which the second waits for a free entry
+  // Seventeen CLEARs back to back. Sixteen fill the list one a slot, and the
+  // last waits for a free entry.
   function automatic void case_clear_burst();
     instr_t instrs[CLEAR_LIST_DEPTH+1];
     order_id_t ids[CLEAR_LIST_DEPTH+1];
@@ -1573,6 +1619,7 @@ module tb_orders_core
     seq = 1;
     since_maint = 0;
     slots_since_clear = 0;
+    storm_instr = '0;
     have_head = 1'b0;
     order_request = 1'b0;
     last_buckets = '{BUCKETS, BUCKETS};
