@@ -636,7 +636,7 @@ module tio_obb_ingress
   ));
   a_lookup_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    lookup_slots_r < (RUN_W + 2)'(2 * MAINT_INTERVAL));
+    32'(lookup_slots_r) < 2 * MAINT_INTERVAL);
   a_lookup_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decide && lookup_due && !second_r |=> o_order_issued);
