@@ -58,7 +58,8 @@ module tio_obb_ingress
   localparam logic [RUN_W-1:0] RUN_PAIR_MAX = RUN_W'(MAINT_INTERVAL - 2);
   localparam logic [INIT_ADDR_W-1:0] INIT_LAST = INIT_ADDR_W'(INIT_DEPTH - 1);
   localparam int unsigned YIELD_CYCLES = 2 * MAINT_INTERVAL - 6;
-  localparam int unsigned LOOKUP_WAIT_W = $clog2(YIELD_CYCLES + 1);
+  localparam int unsigned HELD_YIELD_CYCLES = 4 * MAINT_INTERVAL - 8;
+  localparam int unsigned LOOKUP_WAIT_W = $clog2(HELD_YIELD_CYCLES + 1);
 
   typedef enum logic [1:0] {
     STATE_RUN   = 2'd0,
@@ -138,6 +139,7 @@ module tio_obb_ingress
   // Order lookups against the sweep
   logic                              clear_held;
   logic                              lookup_late;
+  logic                              lookup_overdue;
   logic                              carry_order;
   logic                              lookup_due;
   logic                              lookup_held_r;
@@ -300,15 +302,16 @@ module tio_obb_ingress
   assign pop = issue_second || (issue_first && !head.pair);
 
   // An order lookup reads the banks and keeps the sweep off their tiles, so
-  // it yields its maintenance slot to the sweep while a CLEAR waits for the
-  // sweep's round, and in the slot that the sweep asked for. It stops
-  // yielding to a request after YIELD_CYCLES, which keeps the window write
-  // within 64 cycles while the sweep still gets one of every two
-  // maintenance slots. A lookup held back by a CLEAR takes the first slot
+  // it gives its maintenance slot to the sweep while it can still finish
+  // within 64 cycles: for YIELD_CYCLES in the slot that the sweep asked for,
+  // since the next maintenance slot can be 32 cycles away, and for
+  // HELD_YIELD_CYCLES while a CLEAR waits, since every slot is then a
+  // maintenance slot. A lookup held back by a CLEAR takes the first slot
   // after the CLEAR may go, ahead of it.
   assign clear_held = buffer_valid_r[0] && !second_r && (head.kind == SLOT_CLEAR) && !i_clear_ok;
   assign lookup_late = lookup_held_r || (lookup_wait_r >= LOOKUP_WAIT_W'(YIELD_CYCLES));
-  assign carry_order = i_order_req && !clear_held && (!i_sweep_req || lookup_late);
+  assign lookup_overdue = lookup_wait_r >= LOOKUP_WAIT_W'(HELD_YIELD_CYCLES);
+  assign carry_order = i_order_req && (clear_held ? lookup_overdue : (lookup_late || !i_sweep_req));
   assign lookup_due = i_order_req && lookup_held_r && !clear_held;
 
   always_ff @(posedge i_clk) begin
@@ -319,7 +322,7 @@ module tio_obb_ingress
       if (issue_maint && clear_held) begin
         lookup_held_r <= 1'b1;
       end
-      if (!lookup_late) begin
+      if (!lookup_overdue) begin
         lookup_wait_r <= lookup_wait_r + LOOKUP_WAIT_W'(1);
       end
     end
