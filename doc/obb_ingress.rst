@@ -181,31 +181,35 @@ An order lookup reads both banks of the order table, and the sweep may not
 step on a tile that the slot reads. At ``BUCKETS`` = 256 the bank is one
 tile, so a maintenance slot with a lookup never lets the sweep step, and at
 the default size it blocks the sweep when the sweep stands on one of the
-lookup's two tiles. We do not know the tiles here, so the lookup gives up
-the whole slot in two cases:
+lookup's two tiles. We do not know the tiles here, so a lookup gives up the
+whole slot while it can still complete within the 64 cycles that the
+specification allows:
 
-* A CLEAR waits at the head (``i_clear_ok`` low). Every slot is then a
-  maintenance slot, and the sweep must step in each of them to keep the
-  CLEAR's hold within one round. The lookup waits until the CLEAR may go,
-  and then takes the next slot, ahead of the CLEAR, whatever the sweep asks.
-* ``i_sweep_req`` is high and the lookup has waited fewer than
-  ``YIELD_CYCLES`` (26) cycles. A lookup that has waited longer keeps the
-  slot.
+* While a CLEAR waits at the head (``i_clear_ok`` low), for
+  ``HELD_YIELD_CYCLES`` (56) cycles. Every slot is then a maintenance slot,
+  and the sweep must step in nearly all of them to keep the CLEAR's hold
+  close to one round.
+* While ``i_sweep_req`` is high, for ``YIELD_CYCLES`` (26) cycles.
 
-The limit of 26 cycles does two things. A lookup that gives way has waited at
-most 25 cycles since its request rose, the next maintenance slot is decided
-at most 32 cycles later, and the write completes five cycles after that
-decision. With the cycle from the setup to the request, the write completes
-within 1 + 25 + 32 + 5 = 63 cycles of its setup cycle. And the register unit
-raises a new request no earlier than six cycles after the slot of the
-previous lookup, so the new lookup has waited at most 25 cycles at the next
-maintenance slot and gives way if the sweep asks. The
-sweep therefore gets at least one maintenance slot in two, and steps at
-least every 32 slots, under any traffic.
+A lookup that gave way to a waiting CLEAR takes the first slot after the
+CLEAR may go, ahead of the CLEAR and whatever the sweep asks.
 
-For example, at ``BUCKETS`` = 256 with ADDs at full rate and software that
-reads the order window in a loop, the maintenance slots alternate: the sweep
-steps in one, the lookup of the next read goes in the following one.
+The two limits come from the window bound. The write completes five cycles
+after the decision of the lookup's slot, and the request rises one cycle
+after the write's setup cycle. While a CLEAR waits, the next decision is two
+cycles away, so a lookup that gives way at 55 cycles goes at 57 at the
+latest, and the write completes within 1 + 57 + 5 = 63 cycles. Otherwise the
+next maintenance slot can be 32 cycles away, and a lookup that gives way at
+25 cycles also completes within 1 + 25 + 32 + 5 = 63 cycles.
+
+The register unit raises a new request no earlier than six cycles after the
+slot of the previous lookup. So a new lookup has waited at most 25 cycles at
+the next maintenance slot and gives way if the sweep asks, and the sweep
+gets at least one maintenance slot in two and steps at least every 32 slots
+under any traffic. For example, at ``BUCKETS`` = 256 with ADDs at full rate
+and software that reads the order window in a loop, the maintenance slots
+alternate: the sweep steps in one, the lookup of the next read goes in the
+following one. While a CLEAR waits, lookups take at most one slot in 32.
 
 CLEAR
 ~~~~~

@@ -425,10 +425,14 @@ these stalls:
   when the first takes the last free entry or the third epoch. Otherwise
   CLEARs start one a slot like other messages. An entry leaves the list one
   sweep round after its instrument's latest CLEAR. A round steps through
-  every bucket pair. While a CLEAR waits, every slot is a maintenance slot,
-  no order window read is served, and the sweep steps in each slot, so a
-  CLEAR is held at most 2 x ``BUCKETS`` + 64 cycles (8,256 at the default
-  size). Under random traffic a round takes about 2 to 3 x ``BUCKETS``
+  every bucket pair. While a CLEAR waits, every slot is a maintenance slot
+  and the sweep steps in each one that carries no order window read, so
+  without such reads a CLEAR is held at most 2 x ``BUCKETS`` + 64 cycles
+  (8,256 at the default size). A read served meanwhile adds two cycles when
+  it meets the sweep's tile. Reads are put off as long as the window bound
+  allows and then take at most one slot in 32, so a CLEAR is held at most
+  (2 x ``BUCKETS`` + 64) x 32/31 + 2 cycles (8,525 at the default size) in
+  any case. Under random traffic a round takes about 2 to 3 x ``BUCKETS``
   cycles, and at most 64 x ``BUCKETS`` cycles whatever the traffic, because
   the sweep makes a step at least every 32 slots, also while order window
   reads keep coming.
@@ -612,13 +616,6 @@ holds at most two, so the copy can miss at most the two newest messages
 accepted before the setup cycle. While the stream runs, a window write
 completes within 64 cycles of its setup cycle, or later if it meets the
 memory sweep after reset or a CLEAR_ALL.
-
-An ``ORDER_ID_HI`` write can also meet a CLEAR that waits (see Rates, order
-and flow control). The order lookup then waits until the CLEAR may start,
-and it is served before the CLEAR. Such a write completes within 64 cycles
-of its setup cycle plus the time that the CLEAR waits, which is at most
-2 x ``BUCKETS`` + 128 cycles (8,320 at the default size). A ``BOOK_SEL``
-write is not held by a CLEAR.
 
 Requests that meet
 ------------------

@@ -271,9 +271,10 @@ ingress then gives at least one maintenance slot in every ``MAINT_INTERVAL``
 slots. An order lookup in that slot would keep the sweep off its tiles, so
 the ingress holds back a lookup that has waited only a short time, and the
 sweep steps at least every 32 slots (see the ingress page, Order lookups and
-the sweep). While a CLEAR waits the ingress sends only maintenance slots
-without lookups, and the sweep steps in each, so a held CLEAR waits at most
-one round of 2 x ``BUCKETS`` cycles plus a few slots.
+the sweep). While a CLEAR waits the ingress sends only maintenance slots,
+holds lookups back for as long as the window bound allows, and the sweep
+steps in every slot without a lookup, so a held CLEAR waits about one round
+of 2 x ``BUCKETS`` cycles plus a few slots.
 Under random traffic at the default size a reading slot blocks the sweep's
 tile with a chance of about one in eight, so we expect
 rounds of a little over 2 x ``BUCKETS`` cycles and about nine entries on the
