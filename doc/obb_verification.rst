@@ -597,6 +597,17 @@ the table was started, so its six rows were drawn once the rework was in.
 When the order id mix moved into the ingress, six ingress rows stood at
 other lines and were given their new line numbers with the same text.
 
+When the order lookups began to give way to the sweep and the clear check
+began to count a CLEAR in flight, the six ingress rows and the six order
+table rows stood at other lines again and were given their new line numbers
+with the same text.
+
+BM031 was not drawn. It turns off the forwarding of a slot's bucket write
+into the sweep's read in the bank (``sweep_written`` stuck at 0), a fault
+that no drawn row reached. ``review_sweep_meets_add`` lets the sweep step on
+each bucket right after an ADD writes a new order over a dead way, and kills
+it.
+
 Each test was first chosen from the fault. The rows that survived their
 first test are these:
 
