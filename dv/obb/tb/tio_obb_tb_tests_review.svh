@@ -4,7 +4,7 @@
 // A CLEAR held behind three epochs of its instrument while software polls
 // one order. The poll's maintenance slots read the banks, so the sweep
 // cannot step in them when the polled buckets share its tile, and the round
-// that the CLEAR waits for grows past the bound of the specification.
+// that the CLEAR waits for grows unless the polls are held back.
 class test_review_clear_hold_polls extends test_base;
   localparam int unsigned AGAIN = 240;
   localparam int unsigned POLLED = 241;
