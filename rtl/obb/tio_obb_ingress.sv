@@ -57,7 +57,6 @@ module tio_obb_ingress
   localparam logic [RUN_W-1:0] RUN_MAX = RUN_W'(MAINT_INTERVAL - 1);
   localparam logic [RUN_W-1:0] RUN_PAIR_MAX = RUN_W'(MAINT_INTERVAL - 2);
   localparam logic [INIT_ADDR_W-1:0] INIT_LAST = INIT_ADDR_W'(INIT_DEPTH - 1);
-  localparam int unsigned YIELD_CYCLES = 2 * MAINT_INTERVAL - 6;
   localparam int unsigned HELD_YIELD_CYCLES = 4 * MAINT_INTERVAL - 8;
   localparam int unsigned LOOKUP_WAIT_W = $clog2(HELD_YIELD_CYCLES + 1);
 
@@ -138,7 +137,6 @@ module tio_obb_ingress
 
   // Order lookups against the sweep
   logic                              clear_held;
-  logic                              lookup_late;
   logic                              lookup_overdue;
   logic                              carry_order;
   logic                              lookup_due;
@@ -302,16 +300,15 @@ module tio_obb_ingress
   assign pop = issue_second || (issue_first && !head.pair);
 
   // An order lookup reads the banks and keeps the sweep off their tiles, so
-  // it gives its maintenance slot to the sweep while it can still finish
-  // within 64 cycles: for YIELD_CYCLES in the slot that the sweep asked for,
-  // since the next maintenance slot can be 32 cycles away, and for
-  // HELD_YIELD_CYCLES while a CLEAR waits, since every slot is then a
-  // maintenance slot. A lookup held back by a CLEAR takes the first slot
-  // after the CLEAR may go, ahead of it.
+  // while a CLEAR waits for the sweep it gives its maintenance slot to the
+  // sweep for up to HELD_YIELD_CYCLES. Every slot is then a maintenance slot,
+  // so it still finishes within 64 cycles. A lookup held back by a CLEAR
+  // takes the first slot after the CLEAR may go, ahead of it. Outside a
+  // held CLEAR the lookup keeps its slot, so that it is never passed by
+  // MAINT_INTERVAL message slots.
   assign clear_held = buffer_valid_r[0] && !second_r && (head.kind == SLOT_CLEAR) && !i_clear_ok;
-  assign lookup_late = lookup_held_r || (lookup_wait_r >= LOOKUP_WAIT_W'(YIELD_CYCLES));
   assign lookup_overdue = lookup_wait_r >= LOOKUP_WAIT_W'(HELD_YIELD_CYCLES);
-  assign carry_order = i_order_req && (clear_held ? lookup_overdue : (lookup_late || !i_sweep_req));
+  assign carry_order = i_order_req && (!clear_held || lookup_overdue);
   assign lookup_due = i_order_req && lookup_held_r && !clear_held;
 
   always_ff @(posedge i_clk) begin
@@ -639,7 +636,7 @@ module tio_obb_ingress
   ));
   a_lookup_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    32'(lookup_slots_r) < 2 * MAINT_INTERVAL);
+    32'(lookup_slots_r) < MAINT_INTERVAL);
   a_lookup_after_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decide && lookup_due && !second_r |=> o_order_issued);
