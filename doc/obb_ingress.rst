@@ -109,8 +109,9 @@ consecutive slot cycles.
 A maintenance slot (``SLOT_MAINT``) has ``book`` set with ``instr`` and
 ``side`` from the book request, and ``order`` set with ``order_id`` from the
 order request, for every request that waits in its decision cycle. An order
-request can give its slot to the order table's sweep (see Order lookups and
-the sweep), and then ``order`` stays clear. Its other fields are zero. ``o_book_issued`` and ``o_order_issued`` pulse in the cycle
+request can give its slot to the order table's sweep while a CLEAR waits (see
+Order lookups and the sweep), and then ``order`` stays clear. Its other
+fields are zero. ``o_book_issued`` and ``o_order_issued`` pulse in the cycle
 of that slot.
 
 Scheduler
@@ -181,42 +182,35 @@ An order lookup reads both banks of the order table, and the sweep may not
 step on a tile that the slot reads. At ``BUCKETS`` = 256 the bank is one
 tile, so a maintenance slot with a lookup never lets the sweep step, and at
 the default size it blocks the sweep when the sweep stands on one of the
-lookup's two tiles. We do not know the tiles here, so a lookup gives up the
-whole slot while it can still complete within the 64 cycles that the
-specification allows:
+lookup's two tiles. While a CLEAR waits at the head (``i_clear_ok`` low), the
+sweep must step in nearly every slot to keep the CLEAR's hold close to one
+round, so a lookup gives up its slot for ``HELD_YIELD_CYCLES`` (56) cycles.
+Every slot is then a maintenance slot, so the lookup still completes within
+the 64 cycles that the specification allows. A lookup that gave way to a
+waiting CLEAR takes the first slot after the CLEAR may go, ahead of the CLEAR.
 
-* While a CLEAR waits at the head (``i_clear_ok`` low), for
-  ``HELD_YIELD_CYCLES`` (56) cycles. Every slot is then a maintenance slot,
-  and the sweep must step in nearly all of them to keep the CLEAR's hold
-  close to one round.
-* While ``i_sweep_req`` is high, for ``YIELD_CYCLES`` (26) cycles.
+The limit comes from the window bound. The write completes five cycles after
+the decision of the lookup's slot, and the request rises one cycle after the
+write's setup cycle. While a CLEAR waits, the next decision is two cycles
+away, so a lookup that gives way at 55 cycles goes at 57 at the latest, and
+the write completes within 1 + 57 + 5 = 63 cycles. While a CLEAR waits,
+lookups take at most one slot in 32.
 
-A lookup that gave way to a waiting CLEAR takes the first slot after the
-CLEAR may go, ahead of the CLEAR and whatever the sweep asks.
-
-The two limits come from the window bound. The write completes five cycles
-after the decision of the lookup's slot, and the request rises one cycle
-after the write's setup cycle. While a CLEAR waits, the next decision is two
-cycles away, so a lookup that gives way at 55 cycles goes at 57 at the
-latest, and the write completes within 1 + 57 + 5 = 63 cycles. Otherwise the
-next maintenance slot can be 32 cycles away, and a lookup that gives way at
-25 cycles also completes within 1 + 25 + 32 + 5 = 63 cycles.
-
-The register unit raises a new request no earlier than six cycles after the
-slot of the previous lookup. So a new lookup has waited at most 25 cycles at
-the next maintenance slot and gives way if the sweep asks, and the sweep
-gets at least one maintenance slot in two and steps at least every 32 slots
-under any traffic. For example, at ``BUCKETS`` = 256 with ADDs at full rate
-and software that reads the order window in a loop, the maintenance slots
-alternate: the sweep steps in one, the lookup of the next read goes in the
-following one. While a CLEAR waits, lookups take at most one slot in 32.
+Outside a held CLEAR a lookup keeps its slot, so that every maintenance
+request is served within ``MAINT_INTERVAL`` slots. The price is that the
+sweep does not step in a maintenance slot whose lookup reads its tile. When
+software reads the order window in a loop and every message also reads the
+sweep's tile (at ``BUCKETS`` = 256, any stream of ADDs), the sweep can stand
+still for as long as that lasts, and clear-list entries stay. A CLEAR that
+then needs an entry to leave is held, and the rule above bounds its hold.
 
 CLEAR
 ~~~~~
 
 ``i_clear_ok`` is sampled in the decision cycle, one cycle before the CLEAR
 slot. The order table counts a CLEAR in flight as if it had reached the
-list, so a CLEAR can follow a CLEAR in the next slot. The CLEAR leaves the buffer at that decision, but ``o_clear_instr``
+list, so a CLEAR can follow a CLEAR in the next slot. The CLEAR leaves the
+buffer at that decision, but ``o_clear_instr``
 keeps its instrument through the slot cycle, so the order table sees the
 CLEAR's instrument in both cycles. In the cycle after the slot,
 ``o_clear_instr`` moves on to the new head.
@@ -357,7 +351,7 @@ rely on are:
    * - ``a_book_req_held``, ``a_order_req_held``
      - A window request and its fields stay until its issued pulse
    * - ``a_lookup_bound``
-     - Fewer than 2 x ``MAINT_INTERVAL`` message slots pass a waiting order
+     - Fewer than ``MAINT_INTERVAL`` message slots pass a waiting order
        lookup
    * - ``a_lookup_after_clear``
      - A lookup held back by a waiting CLEAR takes the first slot after the

@@ -433,9 +433,11 @@ these stalls:
   allows and then take at most one slot in 32, so a CLEAR is held at most
   (2 x ``BUCKETS`` + 64) x 32/31 + 2 cycles (8,525 at the default size) in
   any case. Under random traffic a round takes about 2 to 3 x ``BUCKETS``
-  cycles, and at most 64 x ``BUCKETS`` cycles whatever the traffic, because
-  the sweep makes a step at least every 32 slots, also while order window
-  reads keep coming.
+  cycles, and at most 64 x ``BUCKETS`` cycles whatever the message traffic,
+  because the sweep makes a step at least every 32 slots. An order window
+  read keeps its maintenance slot outside a held CLEAR, so while software
+  reads the order window in a loop and every message reads the sweep's tile,
+  the round can last longer. The hold bound above still applies.
 * A PUBLISH waits until the previous PUBLISH's 32 events have left the
   publish serializer. The last of them can still be held as the newest event
   of an open packet.
