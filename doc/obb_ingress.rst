@@ -6,8 +6,8 @@ pipeline and when. It accepts one order message per beat on the 256-bit
 stream, decodes and checks it at the port, keeps it in a two-entry input
 buffer and turns it into one or two slots for the order table. It starts a
 slot every second cycle. When the head message can go, the slot is the head's
-next slot, and otherwise it is a maintenance slot that carries any window
-request that waits. The unit also counts output credits, holds back CLEAR and
+next slot, and otherwise it is a maintenance slot that carries the window
+requests that wait. The unit also counts output credits, holds back CLEAR and
 PUBLISH messages while the order table or the egress cannot take them, and
 runs the memory sweep after reset and for a CLEAR_ALL. The external rules are
 in the Tioga-OBB interface specification, and the slot schedule is in the
@@ -108,7 +108,9 @@ consecutive slot cycles.
 
 A maintenance slot (``SLOT_MAINT``) has ``book`` set with ``instr`` and
 ``side`` from the book request, and ``order`` set with ``order_id`` from the
-order request, for every request that waits in its decision cycle. Its other
+order request, for every request that waits in its decision cycle. An order
+request can give its slot to the order table's sweep while a CLEAR waits (see
+Order lookups and the sweep), and then ``order`` stays clear. Its other
 fields are zero. ``o_book_issued`` and ``o_order_issued`` pulse in the cycle
 of that slot.
 
@@ -173,11 +175,42 @@ The scheduler reads the requests in its decision cycle and the issued pulse
 comes in the slot cycle. The register unit must drop its request in the cycle
 after the pulse, or the next maintenance slot carries it again.
 
+Order lookups and the sweep
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+An order lookup reads both banks of the order table, and the sweep may not
+step on a tile that the slot reads. At ``BUCKETS`` = 256 the bank is one
+tile, so a maintenance slot with a lookup never lets the sweep step, and at
+the default size it blocks the sweep when the sweep stands on one of the
+lookup's two tiles. While a CLEAR waits at the head (``i_clear_ok`` low), the
+sweep must step in nearly every slot to keep the CLEAR's hold close to one
+round, so a lookup gives up its slot for ``HELD_YIELD_CYCLES`` (56) cycles.
+Every slot is then a maintenance slot, so the lookup still completes within
+the 64 cycles that the specification allows. A lookup that gave way to a
+waiting CLEAR takes the first slot after the CLEAR may go, ahead of the CLEAR.
+
+The limit comes from the window bound. The write completes five cycles after
+the decision of the lookup's slot, and the request rises one cycle after the
+write's setup cycle. While a CLEAR waits, the next decision is two cycles
+away, so a lookup that gives way at 55 cycles goes at 57 at the latest, and
+the write completes within 1 + 57 + 5 = 63 cycles. While a CLEAR waits,
+lookups take at most one slot in 32.
+
+Outside a held CLEAR a lookup keeps its slot, so that every maintenance
+request is served within ``MAINT_INTERVAL`` slots. The price is that the
+sweep does not step in a maintenance slot whose lookup reads its tile. When
+software reads the order window in a loop and every message also reads the
+sweep's tile (at ``BUCKETS`` = 256, any stream of ADDs), the sweep can stand
+still for as long as that lasts, and clear-list entries stay. A CLEAR that
+then needs an entry to leave is held, and the rule above bounds its hold.
+
 CLEAR
 ~~~~~
 
 ``i_clear_ok`` is sampled in the decision cycle, one cycle before the CLEAR
-slot. The CLEAR leaves the buffer at that decision, but ``o_clear_instr``
+slot. The order table counts a CLEAR in flight as if it had reached the
+list, so a CLEAR can follow a CLEAR in the next slot. The CLEAR leaves the
+buffer at that decision, but ``o_clear_instr``
 keeps its instrument through the slot cycle, so the order table sees the
 CLEAR's instrument in both cycles. In the cycle after the slot,
 ``o_clear_instr`` moves on to the new head.
@@ -317,3 +350,9 @@ rely on are:
        the first sweep cycle
    * - ``a_book_req_held``, ``a_order_req_held``
      - A window request and its fields stay until its issued pulse
+   * - ``a_lookup_bound``
+     - Fewer than ``MAINT_INTERVAL`` message slots pass a waiting order
+       lookup
+   * - ``a_lookup_after_clear``
+     - A lookup held back by a waiting CLEAR takes the first slot after the
+       CLEAR may go

@@ -420,14 +420,24 @@ these stalls:
 * A maintenance slot for a window read, or for the order table's sweep, at
   most one in every 16 slots while such work waits.
 * A CLEAR waits while the clear list is full (16 instruments) or while its
-  instrument already has three older epochs on the list. An entry leaves the
-  list one sweep round after its instrument's latest CLEAR. A round steps
-  through every bucket pair. While a CLEAR waits, every slot is a
-  maintenance slot and the sweep steps in each, so a CLEAR is held at most
-  2 x ``BUCKETS`` + 64 cycles (8,256 at the default size). Under random
-  traffic a round takes about 2 to 3 x ``BUCKETS`` cycles, and at most
-  64 x ``BUCKETS`` cycles whatever the traffic, because the sweep makes a
-  step at least every 32 slots.
+  instrument already has three older epochs on the list. A CLEAR that has
+  started counts as listed, so a CLEAR right behind another one waits only
+  when the first takes the last free entry or the third epoch. Otherwise
+  CLEARs start one a slot like other messages. An entry leaves the list one
+  sweep round after its instrument's latest CLEAR. A round steps through
+  every bucket pair. While a CLEAR waits, every slot is a maintenance slot
+  and the sweep steps in each one that carries no order window read, so
+  without such reads a CLEAR is held at most 2 x ``BUCKETS`` + 64 cycles
+  (8,256 at the default size). A read served meanwhile adds two cycles when
+  it meets the sweep's tile. Reads are put off as long as the window bound
+  allows and then take at most one slot in 32, so a CLEAR is held at most
+  (2 x ``BUCKETS`` + 64) x 32/31 + 2 cycles (8,525 at the default size) in
+  any case. Under random traffic a round takes about 2 to 3 x ``BUCKETS``
+  cycles, and at most 64 x ``BUCKETS`` cycles whatever the message traffic,
+  because the sweep makes a step at least every 32 slots. An order window
+  read keeps its maintenance slot outside a held CLEAR, so while software
+  reads the order window in a loop and every message reads the sweep's tile,
+  the round can last longer. The hold bound above still applies.
 * A PUBLISH waits until the previous PUBLISH's 32 events have left the
   publish serializer. The last of them can still be held as the newest event
   of an open packet.

@@ -537,6 +537,7 @@ package tio_obb_tb_test_pkg;
   `include "tio_obb_tb_tests_cover.svh"
   `include "tio_obb_tb_tests_rate.svh"
   `include "tio_obb_tb_tests_recovery.svh"
+  `include "tio_obb_tb_tests_review.svh"
 
   function automatic test_base create_test(input string name);
     test_base tests[$];
@@ -573,13 +574,24 @@ package tio_obb_tb_test_pkg;
       test_recovery_meets        recovery_meets = new();
       test_recovery_race         recovery_race = new();
       test_clear_leave           clear_leave = new();
+      test_review_clear_hold_polls review_clear_hold_polls = new();
+      test_review_clear_burst    review_clear_burst = new();
+      test_review_clear_round_edge review_clear_round_edge = new();
+      test_review_window_edges   review_window_edges = new();
+      test_review_publish_stall  review_publish_stall = new();
+      test_review_full_after_clear review_full_after_clear = new();
+      test_review_clear_all_windows review_clear_all_windows = new();
+      test_review_sweep_meets_add review_sweep_meets_add = new();
 
       tests = '{smoke, opcodes, level_cases, full_row, modify_exhaustion, errors_order,
                 errors_level, malformed, unbuilt_errors, recovery_overflow, clear_list,
                 back_to_back, publish_clear_traffic, publish_packets, clear_all, windows_traffic,
                 backpressure_random, backpressure_long, reset_traffic, registers, random_feed,
                 throughput, latency, capacity_random, capacity_sequential, recovery_burst,
-                sweep_blocked, recovery_meets, window_rate, recovery_race, clear_leave};
+                sweep_blocked, recovery_meets, window_rate, recovery_race, clear_leave,
+                review_clear_hold_polls, review_clear_burst, review_clear_round_edge,
+                review_window_edges, review_publish_stall, review_full_after_clear,
+                review_clear_all_windows, review_sweep_meets_add};
     end
     foreach (tests[index]) begin
       if (tests[index].name == name) begin
