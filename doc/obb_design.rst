@@ -134,7 +134,8 @@ these rules:
   slot. A maintenance slot carries every window request that waits, with
   ``book`` and ``instr``, ``side``, and ``order`` and ``order_id`` set, and
   the ingress pulses ``o_book_issued`` or ``o_order_issued`` in the same
-  cycle. Maintenance slots need no credit, so they go on while the output
+  cycle. The one exception is an order request while a CLEAR waits, which
+  gives its slot to the sweep for up to 56 cycles (see the ingress page). Maintenance slots need no credit, so they go on while the output
   stalls.
 
 Memory sweep
