@@ -50,6 +50,11 @@ export POST_CTS_TCL = $(SYN_DIR)/io_latency.tcl
 # repair after global routing fixes setup and hold with the latency in place.
 export SKIP_CTS_REPAIR_TIMING = 1
 
+# The repair after global routing keeps 25 ps of hold slack in hand, because
+# detailed routing took 6 to 12 ps of hold slack from the order table's
+# paths from i_slot, which a repair to zero slack left short at BC.
+export HOLD_SLACK_MARGIN = 25
+
 # Floorplan. The core is lowered further where the macro columns need it.
 export CORE_UTILIZATION ?= 50
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/core_size.tcl
