@@ -173,3 +173,59 @@ Second review
      - The specification states that the try sees the FIFO before the pop,
        and that the order is free for the read in the flush cycle.
      - The reference model's self-test (``make test``)
+
+Third review
+------------
+
+Before the first release the RTL of every unit was read against the
+specification, looking for data corruption, waits without a bound, missing
+features and state read before it is written. No data corruption and no
+hang was found. Three rates and bounds did not match the specification, and
+each got a directed test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Check (make target)
+   * - R11
+     - Three CLEARs of one instrument put three stale epochs on the list, and
+       a fourth waits with ADDs behind it while software reads one order
+       through the order window in a loop. Each maintenance slot that
+       carries the lookup keeps the sweep off its tile, and the input is
+       held 8,539 cycles against the stated 8,256.
+     - Medium
+     - While a CLEAR waits, an order lookup gives its slot to the sweep for
+       up to 56 cycles, so the window write still completes within 64
+       cycles. A read served meanwhile still costs the sweep two cycles, and
+       the specification now states the hold with such reads, at most
+       (2 x ``BUCKETS`` + 64) x 32/31 + 2 cycles (8,525), and 8,256 without
+       them.
+     - ``obb_review_clear_hold_polls`` (8,231 cycles with 134 reads served),
+       ``obb_clear_list``, ``obb_recovery_burst`` (``make test``), the
+       ingress assertions ``a_lookup_bound`` and ``a_lookup_after_clear``
+   * - R12
+     - Software reads the order window in a loop while every message reads
+       the sweep's tile. The sweep's own maintenance slot carries the lookup
+       and cannot step, so the stated round of at most 64 x ``BUCKETS``
+       cycles does not hold.
+     - Low
+     - Not fixed. Giving the sweep that slot makes the lookup wait a second
+       maintenance slot, past the bound of one maintenance slot in 16 that
+       every request has. The specification states the exception. A CLEAR
+       that needs such an entry to leave is held within the bound of R11.
+     - ``obb_sched_prove`` (``make formal``) for the request bound,
+       ``obb_review_clear_hold_polls`` (``make test``) for the hold
+   * - R13
+     - Twelve CLEARs of different instruments back to back with the list
+       empty take 38 cycles against 21 for twelve ADDs, because the clear
+       check refused a CLEAR while another was in flight.
+     - Low
+     - The clear check counts the CLEAR in flight as listed, so CLEARs start
+       one a slot while the list has room.
+     - ``obb_review_clear_burst`` (20 cycles), ``orders_unit_small``
+       (``make test``)
