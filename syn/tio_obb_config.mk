@@ -39,6 +39,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 
+# The level book stacks its row macros in bit order, because every bit of
+# the row register meets the same bit of both row tiles
+ifeq ($(DESIGN_NAME),tio_obb_levels)
+  export MACRO_PLACEMENT_TCL = $(SYN_DIR)/tio_obb_macro_place.tcl
+endif
+
 # Per-corner slack, cells and unrouted nets for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_figures.tcl
 
