@@ -56,6 +56,15 @@ export POST_CTS_TCL = $(SYN_DIR)/io_latency.tcl
 # repair after global routing fixes setup and hold with the latency in place.
 export SKIP_CTS_REPAIR_TIMING = 1
 
+# The repair after global routing keeps slack in hand for detailed routing.
+# On the level book the routed clock and memory read wires took up to 20 ps
+# of hold slack from the paths of the row register, which a margin of 10 ps
+# did not cover.
+ifeq ($(DESIGN_NAME),tio_obb_levels)
+  export HOLD_SLACK_MARGIN  = 30
+  export SETUP_SLACK_MARGIN = 10
+endif
+
 # Floorplan. The core is lowered further where the macro columns need it.
 export CORE_UTILIZATION ?= 50
 export PRE_FLOORPLAN_TCL = $(SYN_DIR)/core_size.tcl
