@@ -415,3 +415,71 @@ and the hold at the limits into the row register. Synthesis trades the spare tim
 and estimated about 1,160 ps to spare for a build for speed. The equivalence
 checker found the synthesized netlist of the unit equal to the RTL, with the
 272 macros compared at their pins.
+
+Layout
+------
+
+The builder is laid out at reduced sizes (256 instruments, ``INIT_DEPTH`` of
+256), where the unit holds 164 macros of the 256x32 kind: two row tiles of 81
+macros each and two header macros. Every macro has its pins on its left edge,
+so the macros are stacked in columns, each with a routing channel on its pin
+side, and the core is lowered to 23.9 % utilization so that 17 such columns
+fit. The die is then 508 um square, and the standard cells take a small part
+of it.
+
+The order of the macros in these columns decides whether the unit routes.
+Each row tile holds the whole 2,592-bit row, one macro for every 32 bits, so
+bit b of the row register writes and reads bit b of a macro in each tile. The
+row update only moves a level to the one above or below it, and few signals
+cross the whole row: the better mask, the level at the rank and the new
+level. We therefore place the macros with ``syn/tio_obb_macro_place.tcl``,
+which keeps the two macros of each 32-bit slice together and lays the slices
+out in bit order, up the first column, down the second and so on. The logic
+of each level then sits next to its own macros. The placement of every other
+unit (``syn/macro_place.tcl``) sorts the macros by name, which here puts the
+two tiles on opposite sides of the core and the slices in the order 0, 1, 10,
+11 and so on. Every column then reaches the same cluster of row logic, and
+global routing gave up with 1.31 million tracks of overflow and 11.5 m of
+wire. In bit order it needs 1.83 m of wire and converges with 0.1 % of the
+die above capacity.
+
+Every input of the macros has a hold time of 50 ps, and every bit of the row
+register drives a write data pin in both tiles, so most of the cells that the
+layout adds are hold buffers. Detailed routing then took up to 20 ps of hold
+slack from the paths into the row register, and the repair after global
+routing therefore keeps 30 ps of hold slack in hand on this unit.
+
+``make pnr-obb OBB_PNR_UNITS=tio_obb_levels`` gave the figures below. The
+unit synthesizes to 22,580 cells, and the layout adds about 6,900 hold
+buffers and the clock tree.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells
+     - Macros
+     - Setup WC / BC (ps)
+     - Hold WC / BC (ps)
+     - Router DRC
+     - Unrouted nets
+     - Equivalence
+   * - 46,233
+     - 164
+     - -0.5 / 28.7
+     - -25.8 / -33.4
+     - 0
+     - 0
+     - equal
+
+Every path that starts or ends at a register or macro meets setup and hold
+at both corners. The misses are on the two paths from ``i_post_room`` straight
+to the outputs. The port budgets leave the path to ``o_count[3]``
+(``RECOVERY_OVERFLOW``) at most 58 ps for setup, while the minimum delays of
+the two ports ask for at least 40 ps for hold. The hold check also takes the
+early clock latency of the reference register for the input and the late one
+for the output, which adds about 20 ps at the fast corner. A cell is about
+twice as fast at the fast corner as at the slow one, so no delay meets both
+bounds, and the repair leaves the path as it is. The path to ``o_post_valid`` has time to
+spare, but it shares the input buffer with the first one, so the repair
+leaves it too (-18.8 ps at the fast corner). These two paths need a wider
+window from the port budgets.
