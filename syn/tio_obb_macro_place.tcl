@@ -1,15 +1,12 @@
 # Macro columns of the level book, in the order of the row's bits
 #
-# The columns, channels and pin edges are those of macro_place.tcl, so that
-# core_size.tcl sizes the core for them as it does for every other unit. The
-# difference is the order. Each tile of the row memory holds the whole row,
-# one macro for each 32 bits, and every bit of the row register reads and
-# writes the same bit of both tiles. We therefore stack the two macros of a
-# bit slice together and lay the slices out by bit number, up the first
-# column, down the second and so on, so that each level of the row sits
-# beside its own macros and next to the levels above and below it. In plain
-# name order the tiles ended up on opposite sides of the core and the slices
-# in the order 0, 1, 10, 11, ..., and the row logic had to reach every column.
+# Columns, channels and pin edges are those of macro_place.tcl, so that
+# core_size.tcl sizes the core as for every other unit. Only the order
+# differs. Each row tile holds the whole row, and every bit of the row
+# register reads and writes the same bit of both tiles, so we stack the two
+# macros of a 32-bit slice together and lay the slices out by bit number, up
+# the first column and down the next. In name order the tiles ended up on
+# opposite sides of the core and global routing did not converge.
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
