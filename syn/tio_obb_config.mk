@@ -39,6 +39,12 @@ export GDS_ALLOW_EMPTY = fake.*
 export MACRO_PLACE_HALO = 2 2
 export MACRO_PLACEMENT_TCL = $(SYN_DIR)/macro_place.tcl
 
+# The level book stacks its row macros in bit order, because every bit of
+# the row register meets the same bit of both row tiles
+ifeq ($(DESIGN_NAME),tio_obb_levels)
+  export MACRO_PLACEMENT_TCL = $(SYN_DIR)/tio_obb_macro_place.tcl
+endif
+
 # Per-corner slack, cells and unrouted nets for the summary
 export POST_FINAL_REPORT_TCL = $(SYN_DIR)/layout_figures.tcl
 
@@ -50,10 +56,14 @@ export POST_CTS_TCL = $(SYN_DIR)/io_latency.tcl
 # repair after global routing fixes setup and hold with the latency in place.
 export SKIP_CTS_REPAIR_TIMING = 1
 
-# The repair after global routing keeps 25 ps of hold slack in hand, because
-# detailed routing took 6 to 12 ps of hold slack from the order table's
-# paths from i_slot, which a repair to zero slack left short at BC.
+# The repair after global routing keeps slack in hand for detailed routing,
+# which took 6 to 12 ps of hold slack from the order table's paths from
+# i_slot, and up to 20 ps from the level book's paths into its row register
 export HOLD_SLACK_MARGIN = 25
+ifeq ($(DESIGN_NAME),tio_obb_levels)
+  export HOLD_SLACK_MARGIN  = 30
+  export SETUP_SLACK_MARGIN = 10
+endif
 
 # Floorplan. The core is lowered further where the macro columns need it.
 export CORE_UTILIZATION ?= 50
