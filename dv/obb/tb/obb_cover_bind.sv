@@ -55,23 +55,26 @@ module tio_obb_top_cover (
   input logic i_clear_head,
   input logic i_clear_ok,
   input logic i_clear_busy,
+  input logic i_busy_same,
   input logic i_head_at_limit,
   input logic i_clear_slot,
   input logic i_listed_update
 );
 
   logic at_limit_r;
-  logic in_flight_r;
+  logic behind_r;
 
-  // Why the CLEAR at the head was refused, until its slot starts: its
-  // instrument had three older epochs on the list, or a CLEAR was in flight
+  // Until its slot starts: the CLEAR at the head was refused because its
+  // instrument had three older epochs on the list, or it was taken right
+  // behind a CLEAR of its own instrument still in flight
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear_slot) begin
-      at_limit_r  <= 1'b0;
-      in_flight_r <= 1'b0;
+      at_limit_r <= 1'b0;
+      behind_r   <= 1'b0;
     end else if (i_clear_head && !i_clear_ok) begin
-      at_limit_r  <= at_limit_r || (i_head_at_limit && !i_clear_busy);
-      in_flight_r <= in_flight_r || i_clear_busy;
+      at_limit_r <= at_limit_r || (i_head_at_limit && !i_clear_busy);
+    end else if (i_clear_head) begin
+      behind_r <= i_busy_same;
     end
   end
 
@@ -80,9 +83,9 @@ module tio_obb_top_cover (
   c_clear_retried_listed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
     i_clear_slot && at_limit_r ##2 !i_listed_update);
-  c_clear_retried_in_flight :
+  c_clear_behind_listed :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_clear_slot && in_flight_r ##2 i_listed_update);
+    i_clear_slot && behind_r ##2 i_listed_update);
 
 endmodule
 
@@ -331,6 +334,7 @@ bind tio_obb tio_obb_top_cover u_cover (
                    && u_ingress.head.kind == tio_obb_pkg::SLOT_CLEAR && !u_ingress.second_r),
   .i_clear_ok     (clear_ok),
   .i_clear_busy   (u_orders.clear_busy),
+  .i_busy_same    (u_orders.clear_busy && u_orders.clear_busy_instr == u_ingress.head.instr),
   .i_head_at_limit(|(u_orders.u_clear_list.query_hit & u_orders.u_clear_list.at_limit)),
   .i_clear_slot   (slot_valid && slot.kind == tio_obb_pkg::SLOT_CLEAR),
   .i_listed_update(u_orders.clear_update && |u_orders.u_clear_list.update_hit)
