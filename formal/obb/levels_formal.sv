@@ -55,7 +55,7 @@ module obb_levels_formal
   result_t                          res;
   logic                             book_done;
   logic    [        APB_DATA_W-1:0] book_rdata;
-  logic                             post_valid;
+  logic                             post_try;
   instr_t                           post_instr;
   logic    [NUM_LEVEL_COUNTERS-1:0] count;
 
@@ -76,7 +76,7 @@ module obb_levels_formal
     .o_book_done (book_done),
     .i_book_word (f_book_word),
     .o_book_rdata(book_rdata),
-    .o_post_valid(post_valid),
+    .o_post_try  (post_try),
     .o_post_instr(post_instr),
     .i_post_room (f_post_room),
     .o_count     (count)

@@ -77,7 +77,7 @@ module tio_obb
   order_info_t       order_info;
 
   // Recovery requests
-  logic   post_valid;
+  logic   post_try;
   instr_t post_instr;
   logic   post_room;
 
@@ -164,7 +164,7 @@ module tio_obb
     .o_book_done (book_done),
     .i_book_word (book_word),
     .o_book_rdata(book_rdata),
-    .o_post_valid(post_valid),
+    .o_post_try  (post_try),
     .o_post_instr(post_instr),
     .i_post_room (post_room),
     .o_count     (level_count)
@@ -203,7 +203,7 @@ module tio_obb
     .i_count       (count),
     .i_init_busy   (init_busy),
     .i_flush       (flush),
-    .i_post_valid  (post_valid),
+    .i_post_try    (post_try),
     .i_post_instr  (post_instr),
     .o_post_room   (post_room),
     .o_book_req    (book_req),

@@ -33,7 +33,7 @@ module tio_obb_csr
   input logic i_flush,
 
   // Recovery posts
-  input  logic   i_post_valid,
+  input  logic   i_post_try,
   input  instr_t i_post_instr,
   output logic   o_post_room,
 
@@ -369,11 +369,20 @@ module tio_obb_csr
   end
 
   // Counters
+  // A post try that finds the FIFO full is counted here rather than in the
+  // level book, so that the room decode never leaves this unit.
+  logic [NUM_COUNTERS-1:0] count_pulse;
+
+  always_comb begin
+    count_pulse = i_count;
+    count_pulse[CNT_RECOVERY_OVERFLOW] = i_post_try && !o_post_room;
+  end
+
   for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         count_r[i] <= '0;
-      end else if (i_count[i]) begin
+      end else if (count_pulse[i]) begin
         count_r[i] <= count_r[i] + data_t'(1);
       end
     end
@@ -386,7 +395,7 @@ module tio_obb_csr
   logic recovery_pop;
 
   assign o_post_room   = (recovery_level_r != recovery_level_t'(RECOVERY_DEPTH));
-  assign recovery_push = i_post_valid && o_post_room;
+  assign recovery_push = i_post_try && o_post_room;
   assign recovery_pop  = decode && !i_pwrite && sel_recovery && (recovery_level_r != '0);
 
   function automatic recovery_ptr_t next_ptr(recovery_ptr_t ptr);
@@ -466,11 +475,18 @@ module tio_obb_csr
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     recovery_level_r <= recovery_level_t'(RECOVERY_DEPTH));
 
-  a_post_with_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_post_valid |-> o_post_room);
+  a_one_try_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_post_try |=> !i_post_try);
+
+  a_try_pushed_or_counted :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_post_try |-> recovery_push != count_pulse[CNT_RECOVERY_OVERFLOW]);
+
+  a_recovery_overflow_counted_here :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_count[CNT_RECOVERY_OVERFLOW]);
 
   a_no_post_in_flush :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_post_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flush |-> !i_post_try);
 
   a_book_issued_on_request :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_book_issued |-> o_book_req);

@@ -23,7 +23,7 @@ module tio_obb_levels
   output logic                             o_book_done,
   input  logic    [       BOOK_WORD_W-1:0] i_book_word,
   output logic    [        APB_DATA_W-1:0] o_book_rdata,
-  output logic                             o_post_valid,
+  output logic                             o_post_try,
   output instr_t                           o_post_instr,
   input  logic                             i_post_room,
   output logic    [NUM_LEVEL_COUNTERS-1:0] o_count
@@ -59,7 +59,6 @@ module tio_obb_levels
   localparam int unsigned COUNT_NO_LEVEL = CNT_NO_LEVEL - CNT_NO_LEVEL;
   localparam int unsigned COUNT_OVERFLOW = CNT_OVERFLOW - CNT_NO_LEVEL;
   localparam int unsigned COUNT_EXHAUSTED = CNT_EXHAUSTED - CNT_NO_LEVEL;
-  localparam int unsigned COUNT_RECOVERY_OVERFLOW = CNT_RECOVERY_OVERFLOW - CNT_NO_LEVEL;
 
   typedef logic [ROW_ADDR_W-1:0] row_addr_t;
   typedef logic [INSTR_ADDR_W-1:0] header_addr_t;
@@ -450,8 +449,9 @@ module tio_obb_levels
     wr_side_r  <= op_r.side;
   end
 
-  // A post is pushed in the cycle that finds room, and the header written in
-  // that cycle records it.
+  // The register unit pushes the try in the cycle that finds room, and the
+  // header written in that cycle records it. The room only reaches memory and
+  // registers here, never an output, so no path crosses the level book.
   assign wr_post = wr_post_try_r && i_post_room;
 
   always_comb begin
@@ -471,7 +471,7 @@ module tio_obb_levels
   end
 
   assign o_res_valid  = wr_res_valid_r;
-  assign o_post_valid = wr_post;
+  assign o_post_try   = wr_post_try_r;
   assign o_post_instr = wr_instr_r;
   assign o_book_done  = book_done_r;
 
@@ -480,7 +480,6 @@ module tio_obb_levels
     o_count[COUNT_NO_LEVEL] = wr_no_level_r;
     o_count[COUNT_OVERFLOW] = wr_overflow_r;
     o_count[COUNT_EXHAUSTED] = wr_exhausted_r;
-    o_count[COUNT_RECOVERY_OVERFLOW] = wr_post_try_r && !i_post_room;
   end
 
   // Book window words. Word 1 + 3k + f is field f of level k, so the word
@@ -556,11 +555,12 @@ module tio_obb_levels
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_op_valid && i_op.kind == OP_MAINT && i_op.book |-> ##3 o_book_done);
 
-  a_one_post_per_slot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_post_valid |=> !o_post_valid);
+  a_one_try_per_slot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_post_try |=> !o_post_try);
 
-  a_post_with_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_post_valid |-> i_post_room);
+  a_posted_with_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_post_try |-> wr_header_write_r && wr_header.posted == i_post_room);
 
   a_header_levels_bound :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -232,7 +232,7 @@ package tio_obb_pkg;
   // Event counters, by index
   localparam int unsigned NUM_MSG_COUNTERS = 8;
   localparam int unsigned NUM_ORDER_COUNTERS = 4;
-  localparam int unsigned NUM_LEVEL_COUNTERS = 4;
+  localparam int unsigned NUM_LEVEL_COUNTERS = 3;  // NO_LEVEL to EXHAUSTED
   localparam int unsigned NUM_COUNTERS = 17;
   localparam int unsigned CNT_ADD = 0;
   localparam int unsigned CNT_MODIFY = 1;

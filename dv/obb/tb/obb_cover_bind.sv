@@ -317,7 +317,7 @@ endmodule
 bind tio_obb_csr tio_obb_csr_cover u_cover (
   .i_clk           (i_clk),
   .i_rst_n         (i_rst_n),
-  .i_count         (i_count),
+  .i_count         (count_pulse),
   .i_recovery_read (decode && !i_pwrite && sel_recovery),
   .i_recovery_empty(recovery_level_r == '0),
   .i_recovery_push (recovery_push),
@@ -404,7 +404,7 @@ bind tio_obb_levels tio_obb_levels_cover u_cover (
   .i_post_try         (wr_post_try_r),
   .i_post_room        (i_post_room),
   .i_try_instr        (wr_instr_r),
-  .i_post_valid       (o_post_valid),
+  .i_post_valid       (wr_post),
   .i_post_instr       (o_post_instr)
 );
 

@@ -98,7 +98,7 @@ module tb_levels;
   typedef struct {
     bit                            res_valid;
     result_t                       res;
-    bit                            post_valid;
+    bit                            post_try;
     instr_t                        post_instr;
     logic [NUM_LEVEL_COUNTERS-1:0] count;
     bit                            book_done;
@@ -200,7 +200,7 @@ module tb_levels;
   logic                                     book_done;
   logic            [       BOOK_WORD_W-1:0] book_word;
   logic            [        APB_DATA_W-1:0] book_rdata;
-  logic                                     post_valid;
+  logic                                     post_try;
   instr_t                                   post_instr;
   logic                                     post_room;
   logic            [NUM_LEVEL_COUNTERS-1:0] count;
@@ -266,7 +266,7 @@ module tb_levels;
       .o_book_done (book_done),
       .i_book_word (book_word),
       .o_book_rdata(book_rdata),
-      .o_post_valid(post_valid),
+      .o_post_try  (post_try),
       .o_post_instr(post_instr),
       .i_post_room (post_room),
       .o_count     (count)
@@ -613,13 +613,12 @@ module tb_levels;
     // Recovery post
     post_kind  = ref_op.kind inside {OP_NONE, OP_LEVEL, OP_MARK, OP_PUBLISH};
     if (post_kind && ref_marked[instr] && !ref_posted[instr]) begin
+      e.post_try   = 1'b1;
+      e.post_instr = ref_op.instr;
       if (room) begin
-        e.post_valid = 1'b1;
-        e.post_instr = ref_op.instr;
         ref_posted[instr] = 1'b1;
         cov[COV_POST]++;
       end else begin
-        e.count[CNT_RECOVERY_OVERFLOW-CNT_NO_LEVEL] = 1'b1;
         cov[COV_RECOVERY_OVERFLOW]++;
       end
     end
@@ -689,12 +688,12 @@ module tb_levels;
         events_checked++;
       end
     end
-    if (post_valid !== e.post_valid || (e.post_valid && post_instr !== e.post_instr)) begin
+    if (post_try !== e.post_try || (e.post_try && post_instr !== e.post_instr)) begin
       error($sformatf(
-            "post %b instr %0d, expected %b instr %0d",
-            post_valid,
+            "post try %b instr %0d, expected %b instr %0d",
+            post_try,
             post_instr,
-            e.post_valid,
+            e.post_try,
             e.post_instr
             ));
     end
