@@ -226,9 +226,11 @@ level book returns ``o_book_rdata`` from its copy in the same cycle. The order
 window works the same way with ``o_order_req`` and ``o_order_id``, and the
 order table answers with ``o_order_done`` and ``o_order_info`` at S+3.
 
-The level book pulses ``o_post_valid`` with ``o_post_instr`` for a post, only
-when ``i_post_room`` was high in that cycle, and the register unit pushes it.
-``i_post_room`` is low while the FIFO is full.
+The level book pulses ``o_post_try`` with ``o_post_instr`` for a post, both
+from registers. The register unit pushes the try when the FIFO has room in
+that cycle and counts ``RECOVERY_OVERFLOW`` when it is full. ``i_post_room``
+is low while the FIFO is full, and the level book uses it only to set the
+instrument's posted bit, so no path runs from one unit through the other.
 
 Counters
 ~~~~~~~~
@@ -236,6 +238,7 @@ Counters
 Each unit pulses its counter lines (``o_msg_count``, ``o_count``,
 ``o_event_count``) once per counted event. The top level concatenates them in
 counter index order, and the register unit adds every pulse to its counter.
+The register unit raises the ``RECOVERY_OVERFLOW`` pulse itself, as above.
 
 Order table
 -----------

@@ -46,19 +46,19 @@ Ports
      - in, out
      - 6, 32
      - Book window word, read from the copy in the same cycle
-   * - ``o_post_valid``, ``o_post_instr``
+   * - ``o_post_try``, ``o_post_instr``
      - out
      - 1, ``instr_t``
-     - Recovery post at L+3, only with ``i_post_room`` high
+     - Recovery post try at L+3, straight from registers
    * - ``i_post_room``
      - in
      - 1
      - The recovery FIFO can take a post in this cycle
    * - ``o_count``
      - out
-     - 4
-     - Pulses of ``NO_LEVEL``, ``OVERFLOW``, ``EXHAUSTED`` and
-       ``RECOVERY_OVERFLOW``, in that order, at L+3
+     - 3
+     - Pulses of ``NO_LEVEL``, ``OVERFLOW`` and ``EXHAUSTED``, in that order,
+       at L+3
 
 The parameters are ``INSTRUMENTS`` and ``INIT_DEPTH``, as the top level sets
 them.
@@ -293,10 +293,17 @@ Posts
 
 Every ``OP_NONE``, ``OP_LEVEL``, ``OP_MARK`` and ``OP_PUBLISH`` slot of an
 instrument that is marked (after the slot's own marking) and not posted tries
-a post. The try is registered at L+2, and at L+3 it becomes ``o_post_valid``
-when ``i_post_room`` is high and a ``RECOVERY_OVERFLOW`` pulse when it is
-low. The posted bit of the header written in that cycle takes the outcome, and
-so does the header forwarded to the next operation.
+a post. The try is registered at L+2 and leaves at L+3 as ``o_post_try``
+with ``o_post_instr``. In that cycle the register unit pushes it into the
+recovery FIFO when ``i_post_room`` is high and counts ``RECOVERY_OVERFLOW``
+when it is low. The posted bit of the header written in that cycle takes the
+same outcome from ``i_post_room``, and so does the header forwarded to the
+next operation.
+
+The room only reaches the header memory and the header register here. We keep
+it away from the outputs because a path from ``i_post_room`` to an output
+would cross two unit boundaries in one cycle, and the port budgets of the
+layout leave no delay that meets setup and hold on such a path.
 
 Results
 -------
@@ -472,14 +479,13 @@ buffers and the clock tree.
      - equal
 
 Every path that starts or ends at a register or macro meets setup and hold
-at both corners. The misses are on the two paths from ``i_post_room`` straight
-to the outputs. The port budgets leave the path to ``o_count[3]``
-(``RECOVERY_OVERFLOW``) at most 58 ps for setup, while the minimum delays of
-the two ports ask for at least 40 ps for hold. The hold check also takes the
-early clock latency of the reference register for the input and the late one
-for the output, which adds about 20 ps at the fast corner. A cell is about
-twice as fast at the fast corner as at the slow one, so no delay meets both
-bounds, and the repair leaves the path as it is. The path to ``o_post_valid`` has time to
-spare, but it shares the input buffer with the first one, so the repair
-leaves it too (-18.8 ps at the fast corner). These two paths need a wider
-window from the port budgets.
+at both corners. The misses in this layout are on the two paths that then ran
+from ``i_post_room`` straight to the outputs, to the ``RECOVERY_OVERFLOW``
+counter line and to the post valid. The port budgets left the first at most
+58 ps for setup, while the minimum delays of the two ports asked for at least
+40 ps for hold, and a cell is about twice as fast at the fast corner as at
+the slow one, so no delay met both bounds. The level book has since sent its
+registered try to the register unit, which pushes the post or counts the
+overflow itself (see Posts above), so neither path exists any more. The
+figures above were taken before that change, and the unit's layout must be
+run again for new ones.

@@ -114,7 +114,10 @@ Counters
 --------
 
 The 17 counters are 32-bit registers. Each bit of ``i_count`` adds one to the
-counter of the same index at the end of its cycle, and the count wraps. A
+counter of the same index at the end of its cycle, and the count wraps.
+``RECOVERY_OVERFLOW`` is the exception. Its bit of ``i_count`` is always low,
+and we count a post try that finds the FIFO full here instead (see Recovery
+FIFO below). A
 counter read returns the count in its setup cycle, so it includes every pulse
 up to the cycle before. ``EVENTS`` pulses arrive one cycle after their beat
 is taken, so such a read counts the beats taken up to two cycles before
@@ -131,9 +134,17 @@ Recovery FIFO
 
 The FIFO holds ``RECOVERY_DEPTH`` (16) instruments in flops, with a read and
 a write pointer and a level of 0 to 16. ``o_post_room`` is high while the
-level is below 16, decoded from the level register. The level book pulses ``i_post_valid`` with
-``i_post_instr`` only in a cycle with ``o_post_room`` high, and we push it at
-the end of that cycle.
+level is below 16, decoded from the level register. The level book pulses
+``i_post_try`` with ``i_post_instr`` from its registers. A try in a cycle with
+``o_post_room`` high is pushed at the end of that cycle, and a try in a cycle
+with ``o_post_room`` low adds one to ``RECOVERY_OVERFLOW``. The level book
+sets the instrument's posted bit from the same ``o_post_room``, so a try that
+was counted comes again with the instrument's next slot.
+
+We make this decision here rather than in the level book, because a
+``RECOVERY_OVERFLOW`` pulse or a post valid computed there from
+``o_post_room`` would be a combinational path through both units, which the
+port budgets of the layout cannot time.
 
 A ``RECOVERY`` read samples the head in its setup cycle. If the FIFO is not
 empty, it returns ``VALID`` with the instrument and pops the entry at the
@@ -192,9 +203,9 @@ Ports
    * - ``i_flush``
      - in
      - Empties the recovery FIFO
-   * - ``i_post_valid``, ``i_post_instr``, ``o_post_room``
+   * - ``i_post_try``, ``i_post_instr``, ``o_post_room``
      -
-     - Recovery posts from the level book, and room for them
+     - Recovery post tries from the level book, and room for them
    * - ``o_book_req``, ``o_book_instr``, ``o_book_side``, ``i_book_issued``,
        ``i_book_done``
      -
