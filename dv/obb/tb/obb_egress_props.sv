@@ -163,3 +163,158 @@ bind tio_obb_egress tio_obb_egress_props u_egress_props (
   .o_m_tdata  (o_m_tdata),
   .o_m_tlast  (o_m_tlast)
 );
+
+// Invariants of the egress's own state. The proof of the egress needs them
+// to close by induction, and they hold in every reachable state.
+module tio_obb_egress_invariants
+  import tio_obb_pkg::*;
+#(
+  parameter  int unsigned FIFO_DEPTH = EGRESS_CREDITS,
+  localparam int unsigned PTR_W      = $clog2(FIFO_DEPTH),
+  localparam int unsigned FILL_W     = $clog2(FIFO_DEPTH + 1),
+  localparam int unsigned ITEM_W     = 2 + $bits(event_t) + SEQ_W
+) (
+  input logic                  i_clk,
+  input logic                  i_rst_n,
+  input logic                  i_hold_valid,
+  input logic                  i_hold_open,
+  input logic [    ITEM_W-1:0] i_hold,
+  input logic [    ITEM_W-1:0] i_fifo      [FIFO_DEPTH],
+  input logic [     PTR_W-1:0] i_rd_ptr,
+  input logic [     PTR_W-1:0] i_wr_ptr,
+  input logic [    FILL_W-1:0] i_fill,
+  input level_t                i_pub_level,
+  input logic                  i_pub_done,
+  input logic                  i_out_valid,
+  input logic                  i_out_final
+);
+
+  localparam level_t LAST_LEVEL = level_t'(NUM_EVENT_LEVELS - 1);
+
+  typedef struct packed {
+    logic   publish;
+    logic   last;
+    event_t event_data;
+    seq_t   seq;
+  } item_t;
+
+  // Entry of the FIFO at a distance from its head. The sum stays below
+  // twice the depth while the pointers are in range.
+  function automatic logic [PTR_W-1:0] fifo_index(input logic [PTR_W-1:0] head,
+                                                  input logic [FILL_W-1:0] distance);
+    logic [FILL_W:0] index;
+    index = (FILL_W + 1)'(head) + (FILL_W + 1)'(distance);
+    if (index >= (FILL_W + 1)'(FIFO_DEPTH)) begin
+      index = index - (FILL_W + 1)'(FIFO_DEPTH);
+    end
+    return PTR_W'(index);
+  endfunction
+
+  // Items in order from the FIFO head to the hold register. A publish item
+  // still needs the publish buffers unless it is the one being sent and has
+  // reached level 15.
+  localparam int unsigned PLACES = FIFO_DEPTH + 1;
+
+  item_t       hold;
+  logic        fifo_empty;
+  logic        source_publish;
+  logic        item_valid  [PLACES];
+  item_t       item        [PLACES];
+  logic        item_source [PLACES];
+  logic        item_waiting[PLACES];
+  logic        bid_waiting;
+  logic        ask_waiting;
+  logic        waiting_twice;
+  logic        ask_first;
+
+  assign hold = item_t'(i_hold);
+  assign fifo_empty = i_fill == '0;
+
+  always_comb begin
+    for (int place = 0; place < FIFO_DEPTH; place++) begin
+      item_valid[place] = 32'(i_fill) > place;
+      item[place] = item_t'(i_fifo[0]);
+      for (int index = 0; index < FIFO_DEPTH; index++) begin
+        if (fifo_index(i_rd_ptr, FILL_W'(place)) == PTR_W'(index)) begin
+          item[place] = item_t'(i_fifo[index]);
+        end
+      end
+      item_source[place] = place == 0;
+    end
+    item_valid[FIFO_DEPTH] = i_hold_valid;
+    item[FIFO_DEPTH] = hold;
+    item_source[FIFO_DEPTH] = fifo_empty;
+  end
+
+  always_comb begin
+    source_publish = fifo_empty ? i_hold_valid && hold.publish : item[0].publish;
+    bid_waiting = 1'b0;
+    ask_waiting = 1'b0;
+    waiting_twice = 1'b0;
+    ask_first = 1'b0;
+    for (int place = 0; place < PLACES; place++) begin
+      item_waiting[place] = item_valid[place] && item[place].publish
+          && (!item_source[place] || i_pub_level != LAST_LEVEL);
+      if (item_waiting[place] && item[place].event_data.side == SIDE_BID) begin
+        waiting_twice |= bid_waiting;
+        bid_waiting = 1'b1;
+      end
+      if (item_waiting[place] && item[place].event_data.side == SIDE_ASK) begin
+        waiting_twice |= ask_waiting;
+        ask_first |= !bid_waiting;
+        ask_waiting = 1'b1;
+      end
+    end
+  end
+
+  logic ok_pointers;
+  logic ok_out_final;
+  logic ok_hold_open;
+  logic ok_pub_level;
+  logic ok_pub_done;
+  logic ok_pub_waiting;
+
+  assign ok_pointers = i_fill <= FILL_W'(FIFO_DEPTH) && 32'(i_rd_ptr) < FIFO_DEPTH
+      && i_wr_ptr == fifo_index(i_rd_ptr, i_fill);
+  assign ok_out_final = !i_out_final || i_out_valid;
+  assign ok_hold_open = !i_hold_open || (i_hold_valid && !hold.last);
+  assign ok_pub_level = i_pub_level == '0 || source_publish;
+  assign ok_pub_done = !i_pub_done || (i_pub_level == LAST_LEVEL && !bid_waiting
+      && !ask_waiting);
+  assign ok_pub_waiting = !waiting_twice && !(ask_first && bid_waiting);
+
+  a_pointers :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_pointers);
+
+  a_out_final :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_out_final);
+
+  a_hold_open :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_hold_open);
+
+  a_pub_level :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_pub_level);
+
+  a_pub_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_pub_done);
+
+  a_pub_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) ok_pub_waiting);
+
+endmodule
+
+bind tio_obb_egress tio_obb_egress_invariants u_egress_invariants (
+  .i_clk       (i_clk),
+  .i_rst_n     (i_rst_n),
+  .i_hold_valid(hold_valid_r),
+  .i_hold_open (hold_open_r),
+  .i_hold      (hold_r),
+  .i_fifo      (fifo_r),
+  .i_rd_ptr    (rd_ptr_r),
+  .i_wr_ptr    (wr_ptr_r),
+  .i_fill      (fill_r),
+  .i_pub_level (pub_level_r),
+  .i_pub_done  (pub_done_r),
+  .i_out_valid (out_valid_r),
+  .i_out_final (out_final_r)
+);
