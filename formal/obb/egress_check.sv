@@ -9,7 +9,7 @@ module obb_egress_check
 );
 
   logic       active;
-  logic [1:0] checks;
+  logic [2:0] checks;
   logic       assumes;
 
   obb_egress_formal u_harness (
@@ -30,5 +30,7 @@ module obb_egress_check
   assert property (@(posedge clk) !active || checks[0]);
   p_tlast :
   assert property (@(posedge clk) !active || checks[1]);
+  h_invariants :
+  assert property (@(posedge clk) !active || checks[2]);
 
 endmodule

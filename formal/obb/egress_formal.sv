@@ -7,7 +7,7 @@ module obb_egress_formal
   input  result_t       f_res,
   input  logic          f_m_tready,
   output logic          o_active,
-  output logic    [1:0] o_checks,
+  output logic    [2:0] o_checks,
   output logic          o_assumes
 );
 
@@ -256,8 +256,211 @@ module obb_egress_formal
       && (!out_marks[0] || (out_event == expect_event_r && out_seq == expect_seq_r)));
   assign ok_tlast = !handshake || !out_marks[0] || (last_known_r && m_tlast == expect_last_r);
 
+  // Invariants for induction
+  // The harness's counts and flags agree with the egress, and each followed
+  // event that was sent and has not left sits in exactly one place, the
+  // first ahead of the second, with the first one's content as it will
+  // leave. Places are the output register (0), the FIFO from its head (1 to
+  // 12) and the hold register (13), and within a publish item its levels.
+  localparam int unsigned FIFO_DEPTH = EGRESS_CREDITS;
+  localparam int unsigned HOLD_PLACE = FIFO_DEPTH + 1;
+  localparam int unsigned PLACES = FIFO_DEPTH + 2;
+  localparam int unsigned POS_W = $clog2(PLACES * NUM_EVENT_LEVELS);
+  localparam int unsigned SUM_W = OWED_W + 1;
+
+  typedef struct packed {
+    logic   publish;
+    logic   last;
+    event_t event_data;
+    seq_t   seq;
+  } item_t;
+
+  typedef logic [POS_W-1:0] pos_t;
+  typedef logic [SUM_W-1:0] sum_t;
+
+  // Entry of the FIFO at a distance from its head
+  function automatic int unsigned fifo_index(input logic [$clog2(FIFO_DEPTH)-1:0] head,
+                                             input int unsigned distance);
+    logic [4:0] index;
+    index = 5'(head) + 5'(distance);
+    return (index >= 5'(FIFO_DEPTH)) ? 32'(index - 5'(FIFO_DEPTH)) : 32'(index);
+  endfunction
+
+  logic         place_valid [PLACES];
+  item_t        place_item  [PLACES];
+  level_t       place_from  [PLACES];
+  publish_qty_t pub_qty     [2];
+  logic   [1:0] waiting;
+
+  always_comb begin
+    pub_qty[0] = dut.pub_qty_r[0];
+    pub_qty[1] = dut.pub_qty_r[1];
+    waiting = '0;
+    place_valid[0] = 1'b0;
+    place_item[0] = item_t'(dut.hold_r);
+    place_from[0] = '0;
+    for (int place = 1; place <= FIFO_DEPTH; place++) begin
+      place_valid[place] = 32'(dut.fill_r) >= place;
+      place_item[place] = item_t'(dut.fifo_r[0]);
+      for (int index = 0; index < FIFO_DEPTH; index++) begin
+        if (fifo_index(dut.rd_ptr_r, place - 1) == index) begin
+          place_item[place] = item_t'(dut.fifo_r[index]);
+        end
+      end
+      place_from[place] = (place == 1) ? dut.pub_level_r : '0;
+    end
+    place_valid[HOLD_PLACE] = dut.hold_valid_r;
+    place_item[HOLD_PLACE] = item_t'(dut.hold_r);
+    place_from[HOLD_PLACE] = (dut.fill_r == '0) ? dut.pub_level_r : '0;
+    for (int place = 1; place < PLACES; place++) begin
+      if (place_valid[place] && place_item[place].publish && place_from[place] != LAST_LEVEL) begin
+        waiting[place_item[place].event_data.side] = 1'b1;
+      end
+    end
+  end
+
+  // Marks at every place, and the first one's beat checked where it sits.
+  // Levels 0 to 14 of a publish item are in the publish buffers, and at most
+  // one item of each side still reads them, so those levels are looked up
+  // once per side. Flags for one and for more than one find a mark that sits
+  // twice, which solvers handle far better than a count.
+  logic   [1:0] found;
+  logic   [1:0] twice;
+  pos_t   [1:0] pos;
+  logic         first_ok;
+  logic   [1:0] mark_here;
+  logic         side_waiting[2];
+  int unsigned  side_place  [2];
+  level_t       side_from   [2];
+  instr_t       side_instr  [2];
+  event_t       beat_event;
+  logic         beat_held;
+
+  always_comb begin
+    for (int side = 0; side < 2; side++) begin
+      side_waiting[side] = 1'b0;
+      side_place[side] = 0;
+      side_from[side] = '0;
+      side_instr[side] = '0;
+      for (int place = 1; place < PLACES; place++) begin
+        if (place_valid[place] && place_item[place].publish && place_from[place] != LAST_LEVEL
+            && place_item[place].event_data.side == side_e'(side)) begin
+          side_waiting[side] = 1'b1;
+          side_place[side] = place;
+          side_from[side] = place_from[place];
+          side_instr[side] = place_item[place].event_data.instr;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    found = '0;
+    twice = '0;
+    pos = '0;
+    first_ok = 1'b1;
+    mark_here = '0;
+    beat_event = '0;
+    beat_held = 1'b0;
+
+    // Output register
+    for (int m = 0; m < 2; m++) begin
+      if (dut.out_valid_r && marks_of(dut.out_event_r.qty)[m]) begin
+        found[m] = 1'b1;
+      end
+    end
+    if (dut.out_valid_r && marks_of(dut.out_event_r.qty)[0]) begin
+      first_ok &= dut.out_event_r == expect_event_r && dut.out_seq_r == expect_seq_r
+          && dut.out_last_r == expect_last_r && last_known_r && !turnable_r;
+    end
+
+    // Each item's own event, level 15 of a publish item
+    for (int place = 1; place < PLACES; place++) begin
+      beat_event = place_item[place].event_data;
+      beat_held = place == HOLD_PLACE;
+      if (place_item[place].publish) begin
+        beat_event.opcode = EV_RESYNC;
+        beat_event.level = LAST_LEVEL;
+      end
+      mark_here = place_valid[place] ? marks_of(beat_event.qty) : '0;
+      for (int m = 0; m < 2; m++) begin
+        if (mark_here[m]) begin
+          twice[m] |= found[m];
+          found[m] = 1'b1;
+          pos[m] = pos_t'(place * NUM_EVENT_LEVELS + NUM_EVENT_LEVELS - 1);
+        end
+      end
+      if (mark_here[0]) begin
+        first_ok &= beat_event == expect_event_r && place_item[place].seq == expect_seq_r
+            && place_item[place].last == expect_last_r && (last_known_r || beat_held);
+        if (beat_held && last_known_r) begin
+          first_ok &= place_item[place].last || (place_item[place].publish
+              && place_item[place].event_data.side == SIDE_BID && pair_open_r && pair_publish_r);
+        end
+        if (beat_held && !place_item[place].publish) begin
+          first_ok &= turnable_r == dut.hold_open_r;
+        end else begin
+          first_ok &= !turnable_r;
+        end
+      end
+    end
+
+    // Levels 0 to 14 in the publish buffers
+    for (int side = 0; side < 2; side++) begin
+      for (int k = 0; k < NUM_EVENT_LEVELS - 1; k++) begin
+        beat_event.opcode = EV_RESYNC;
+        beat_event.side = side_e'(side);
+        beat_event.level = level_t'(k);
+        beat_event.qty = pub_qty[side][k];
+        beat_event.instr = side_instr[side];
+        mark_here = (side_waiting[side] && level_t'(k) >= side_from[side])
+            ? marks_of(beat_event.qty) : '0;
+        for (int m = 0; m < 2; m++) begin
+          if (mark_here[m]) begin
+            twice[m] |= found[m];
+            found[m] = 1'b1;
+            pos[m] = pos_t'(side_place[side] * NUM_EVENT_LEVELS + k);
+          end
+        end
+        if (mark_here[0]) begin
+          first_ok &= beat_event == expect_event_r && dut.pub_seq_r == expect_seq_r
+              && !expect_last_r && last_known_r && !turnable_r;
+        end
+      end
+    end
+  end
+
+  logic [1:0] flying;
+  logic       ok_marks;
+  logic       ok_harness;
+  sum_t       items;
+
+  assign flying = sent_r & ~left_r;
+  assign items = sum_t'(dut.hold_valid_r) + sum_t'(dut.fill_r)
+      + sum_t'(dut.out_valid_r && dut.out_final_r) + sum_t'(credit);
+
+  assign ok_marks = (left_r & ~sent_r) == '0 && (!sent_r[1] || sent_r[0])
+      && (!left_r[1] || left_r[0])
+      && found == flying && twice == '0
+      && (flying != 2'b11 || pos[0] < pos[1])
+      && (!flying[0] || (first_ok && (last_known_r || !expect_last_r)));
+
+  assign ok_harness = sum_t'(owed_r) == items && owed_r <= OWED_W'(EGRESS_CREDITS)
+      && !(dut.hold_valid_r && dut.hold_r.last && !res_prev_r)
+      && (!dut.hold_open_r || (pair_open_r && pair_publish_r == dut.hold_r.publish))
+      && (!(pair_open_r && pair_publish_r)
+          || (pub_open_r && !pub_done && pair_seq_r == dut.pub_seq_r && !waiting[SIDE_ASK]))
+      && (waiting == '0 || pub_open_r);
+
+  logic ok_invariants;
+
+  assign ok_invariants = ok_marks && ok_harness && dut.u_egress_invariants.ok_pointers
+      && dut.u_egress_invariants.ok_out_final && dut.u_egress_invariants.ok_hold_open
+      && dut.u_egress_invariants.ok_pub_level && dut.u_egress_invariants.ok_pub_done
+      && dut.u_egress_invariants.ok_pub_waiting;
+
   assign o_active = rst_n;
-  assign o_checks = {ok_tlast, ok_event_order};
+  assign o_checks = {ok_invariants, ok_tlast, ok_event_order};
   assign o_assumes = legal && narrow && marks_legal;
 
 endmodule
