@@ -71,7 +71,9 @@ module obb_levels_formal
   instr_t                           post_instr;
   logic    [NUM_LEVEL_COUNTERS-1:0] count;
 
-  assign op_valid = run && !phase_r;
+  // From any start a single operation is checked, which keeps the bound
+  // within reach of the solver.
+  assign op_valid = run && !phase_r && (!ANY_START || first);
 
   tio_obb_levels #(
     .INSTRUMENTS(INSTRUMENTS),

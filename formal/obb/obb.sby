@@ -14,9 +14,9 @@ prove: mode prove
 kind: mode prove
 bmc: mode bmc
 egress_prove: depth 2
-orders_bmc: depth 17
+orders_bmc: depth 19
 levels_bmc: depth 16
-levels_any_bmc: depth 7
+levels_any_bmc: depth 8
 multiclock off
 
 [engines]
