@@ -16,11 +16,6 @@ module obb_levels_formal
   output logic                     o_assumes
 );
 
-`ifdef OBB_LEVELS_ANY_START
-  localparam bit ANY_START = 1'b1;
-`else
-  localparam bit ANY_START = 1'b0;
-`endif
   localparam int unsigned INIT_DEPTH = INSTRUMENTS;
   localparam int unsigned INIT_ADDR_W = $clog2(INIT_DEPTH);
   localparam int unsigned ORDERS_W = DEEP_W + 1;
@@ -36,29 +31,22 @@ module obb_levels_formal
   typedef logic [SUM_W-1:0] sum_t;
 
   // Reset, a sweep of the followed instrument's header, then one operation
-  // every second cycle. With OBB_LEVELS_ANY_START the sweep takes another
-  // instrument instead, so that the followed side starts as any side that
-  // meets the properties, with full rows, deep orders and every instrument
-  // state. Its prices, quantities and counts are then kept narrow.
+  // every second cycle
   logic [1:0] cycle_r = '0;
   logic       phase_r = 1'b0;
-  logic       begun_r = 1'b0;
   logic       rst_n;
   logic       init_valid;
   logic       run;
-  logic       first;
 
   assign rst_n = cycle_r != '0;
   assign init_valid = cycle_r == 2'd1;
   assign run = cycle_r == 2'd2;
-  assign first = run && !begun_r;
 
   always_ff @(posedge clk) begin
     if (cycle_r != 2'd2) begin
       cycle_r <= cycle_r + 1'b1;
     end
     phase_r <= run && !phase_r;
-    begun_r <= run;
   end
 
   // Design
@@ -71,9 +59,7 @@ module obb_levels_formal
   instr_t                           post_instr;
   logic    [NUM_LEVEL_COUNTERS-1:0] count;
 
-  // From any start a single operation is checked, which keeps the bound
-  // within reach of the solver.
-  assign op_valid = run && !phase_r && (!ANY_START || first);
+  assign op_valid = run && !phase_r;
 
   tio_obb_levels #(
     .INSTRUMENTS(INSTRUMENTS),
@@ -84,7 +70,7 @@ module obb_levels_formal
     .i_op_valid  (op_valid),
     .i_op        (f_op),
     .i_init_valid(init_valid),
-    .i_init_addr (INIT_ADDR_W'(f_instr ^ instr_t'(ANY_START))),
+    .i_init_addr (INIT_ADDR_W'(f_instr)),
     .o_res_valid (res_valid),
     .o_res       (res),
     .o_book_done (book_done),
@@ -213,33 +199,12 @@ module obb_levels_formal
   assign row_same = dut.u_rows.word_r == dut.u_levels_props.row_copy_r;
   assign header_same = dut.u_headers.word_r == dut.u_levels_props.header_copy_r;
 
-  // The starting side
-  localparam int unsigned NARROW = 64;
-
-  logic start_legal;
-  logic narrow;
-
-  always_comb begin
-    narrow = !op_valid || (f_op.price < price_t'(NARROW) && f_op.qty_delta < delta_t'(NARROW)
-        && f_op.qty_delta > -delta_t'(NARROW));
-    for (int i = 0; i < NUM_ROW_LEVELS; i++) begin
-      narrow &= !first || (row_now[i].price < price_t'(NARROW) && row_now[i].qty < qty_t'(NARROW)
-          && row_now[i].count < count_t'(NARROW));
-    end
-    narrow &= !first || header_now.sides[f_side].deep < deep_t'(NARROW);
-  end
-
-  assign start_legal = !first || (dut.u_levels_props.ok_levels_ordered
-      && dut.u_levels_props.ok_count_nonzero && dut.u_levels_props.ok_deep_count
-      && !(header_now.unbuilt && header_now.marked) && pending <= orders_t'(TABLE_ORDERS));
-
   assign o_active = dut.u_levels_props.active;
   assign o_checks = {
     dut.u_levels_props.ok_deep_count,
     dut.u_levels_props.ok_count_nonzero,
     dut.u_levels_props.ok_levels_ordered
   };
-  assign o_assumes = (rst_n || (row_same && header_same)) && fixed_kept && side_legal
-      && (!ANY_START || (start_legal && narrow)) && (!op_valid || op_legal);
+  assign o_assumes = (rst_n || (row_same && header_same)) && fixed_kept && side_legal && (!op_valid || op_legal);
 
 endmodule

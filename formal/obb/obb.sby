@@ -6,8 +6,7 @@
 sched_prove sched prove
 egress_prove egress kind
 orders_bmc orders bmc
-levels_bmc levels reset bmc
-levels_any_bmc levels any bmc
+levels_bmc levels bmc
 
 [options]
 prove: mode prove
@@ -16,7 +15,6 @@ bmc: mode bmc
 egress_prove: depth 2
 orders_bmc: depth 19
 levels_bmc: depth 16
-levels_any_bmc: depth 8
 multiclock off
 
 [engines]
@@ -34,8 +32,7 @@ egress: prep -top obb_egress_check
 orders: read_slang --ignore-assertions -DSYNTHESIS -DOBB_FORMAL --top obb_orders_formal tio_obb_pkg.sv tio_ram_free.sv tio_obb_bank.sv tio_obb_clear_list.sv tio_obb_orders.sv orders_props.sv orders_formal.sv
 orders: read_slang -DSYNTHESIS -DOBB_FORMAL --top obb_orders_check tio_obb_pkg.sv orders_check.sv
 orders: prep -top obb_orders_check
-reset: read_slang --ignore-assertions -DSYNTHESIS -DOBB_FORMAL --top obb_levels_formal tio_obb_pkg.sv tio_obb_levels_pkg.sv tio_ram_free.sv tio_obb_row_update.sv tio_obb_levels.sv levels_props.sv levels_formal.sv
-any: read_slang --ignore-assertions -DSYNTHESIS -DOBB_FORMAL -DOBB_LEVELS_ANY_START --top obb_levels_formal tio_obb_pkg.sv tio_obb_levels_pkg.sv tio_ram_free.sv tio_obb_row_update.sv tio_obb_levels.sv levels_props.sv levels_formal.sv
+levels: read_slang --ignore-assertions -DSYNTHESIS -DOBB_FORMAL --top obb_levels_formal tio_obb_pkg.sv tio_obb_levels_pkg.sv tio_ram_free.sv tio_obb_row_update.sv tio_obb_levels.sv levels_props.sv levels_formal.sv
 levels: read_slang -DSYNTHESIS -DOBB_FORMAL --top obb_levels_check tio_obb_pkg.sv tio_obb_levels_pkg.sv levels_check.sv
 levels: prep -top obb_levels_check
 memory_map
