@@ -6,7 +6,7 @@ table and the level book at 256 instruments and 256 buckets a bank (the
 smallest sizes the RTL accepts), the slot scheduler and the egress at their
 only size. Each unit gets a harness in ``formal/obb`` that drives its inputs
 the way its neighbours do, and the checks themselves sit in property modules
-that the unit testbenches bind as well:
+that the testbenches bind as well:
 
 .. list-table::
    :header-rows: 1
@@ -25,7 +25,9 @@ that the unit testbenches bind as well:
      - ``tb_obb`` and the proof
    * - Egress
      - ``dv/obb/tb/obb_egress_props.sv``
-     - ``tb_obb``. The proof has its own version, see below.
+     - ``tb_obb``, and its invariants module ``tio_obb_egress_invariants``
+       also in the proof. The proof has its own version of the two
+       properties, see below.
 
 Every property is a clocked assertion of one expression, which is what the
 proof front end reads, and the same assertion runs in the simulator and in
@@ -100,8 +102,9 @@ Environment
    * - Egress
      - Results at least two cycles apart and within the credits, a pair's
        second result right after its first, a PUBLISH as bid then ask with
-       one SEQ and only after the previous one's ``o_pub_done``. Quantities
-       use 5 bits and SEQ 4 bits, besides the two marker bits below.
+       one SEQ and only after the previous one's ``o_pub_done``. The output
+       may stall in any cycle. Quantities use 5 bits and SEQ 4 bits,
+       besides the two marker bits below.
 
 Proofs
 ------
@@ -154,22 +157,88 @@ Proofs
      - Every event leaves once, in the order it came, with its own content
        (a held event turned to resync by the next result of its MODIFY, and
        the SEQ of a later closing result where that closes its packet).
-     - Egress, bounded
+     - Egress, induction
    * - ``p_tlast``
      - An event leaves with TLAST exactly when it is the last event of its
        packet.
-     - Egress, bounded
+     - Egress, induction
 
 The proof of the egress follows two events chosen by the solver, which it
 marks with quantity bits 19 and 18. The simulator's version follows one
 event at a time and counts the events ahead of it, which a solver handles
 badly. Both check the same two statements.
 
+Egress by induction
+~~~~~~~~~~~~~~~~~~~
+
+The egress proof is a k-induction of depth 2, so every state that meets the
+invariants below is a starting point, not only the states that a run from
+reset reaches within a few cycles. This covers a full FIFO, long stalls of
+the output and a publish that waits behind a full FIFO. The invariants are
+assertions as well, and the proof shows that each of them holds.
+
+The first group is about the egress alone and lives in
+``tio_obb_egress_invariants``, which ``tb_obb`` binds into the egress, so it
+also runs in every top-level test. A publish item "waits" when it still
+needs the publish buffers, which is every publish item except the one being
+sent once it has reached level 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Assertion
+     - Statement
+   * - ``a_pointers``
+     - The fill is at most 12, the read pointer is below 12, and the write
+       pointer is the read pointer plus the fill, modulo 12.
+   * - ``a_out_final``
+     - The output register only holds a final beat while it is valid.
+   * - ``a_hold_open``
+     - An open hold register is valid and does not close its packet.
+   * - ``a_pub_level``
+     - The publish level is 0 unless the item being sent is a publish item.
+   * - ``a_pub_done``
+     - In the cycle of ``o_pub_done`` the publish level is 15 and no publish
+       item waits.
+   * - ``a_pub_waiting``
+     - At most one bid and one ask publish item wait, and a waiting ask item
+       is never ahead of a waiting bid item.
+
+The second group ties the harness to the egress, so it exists only in the
+proof (``h_invariants`` in ``egress_check.sv``):
+
+- The results owed a credit equal the held, queued and final output items
+  plus ``o_credit``, and are at most 12.
+- A hold register that closes its packet was loaded in the cycle before, an
+  open hold register belongs to an open pair of the same kind, and while a
+  PUBLISH waits for its ask result the next PUBLISH is held back, the
+  buffered SEQ is its own and no ask item waits.
+- Each marked event that was sent and has not left sits in exactly one
+  place: the output register, a FIFO entry, the hold register, or a level of
+  the publish buffers of a waiting item. The first marked event sits ahead
+  of the second.
+- The first marked event holds the content, SEQ and TLAST that it must
+  leave with. Only in the hold register may its TLAST still be open, and a
+  turn is pending exactly when it is held in an open hold register.
+
+Planted faults in a copy of the egress show that the proof can fail. With
+the FIFO pointers wrapping one entry early, the induction fails on
+``a_pointers`` in 14 s, and the same copy fails ``a_pointers`` in the
+simulator (``backpressure_random``). With a turn applied to a hold register
+that is no longer open, the induction fails on the harness invariants, and
+a bounded run without them finds ``p_event_order`` failing in its fifth
+cycle from reset.
+
+Running
+-------
+
 Each proof list entry runs one task of ``formal/obb/obb.sby``. The depth of a
 bounded proof counts cycles from reset, and in the order table and level book
 harnesses the first cycles go to reset and the memory sweep. The times below
 are wall times of one run of the four entries on two cores of the shared
-machine, so they vary with its load. That run took 243 s in all.
+machine, which was heavily loaded, so they vary with its load. That run took
+369 s in all, and on four cores the egress proof alone sets the time.
 
 .. list-table::
    :header-rows: 1
@@ -183,45 +252,52 @@ machine, so they vary with its load. That run took 243 s in all.
      - PDR
      - induction
      - every state
-     - 23 s
-   * - ``obb_egress_bmc``
-     - BMC
-     - 11 cycles
-     - five results
-     - 16 s
+     - 13 s
+   * - ``obb_egress_prove``
+     - k-induction, Bitwuzla
+     - induction, depth 2
+     - every state
+     - 204 s
    * - ``obb_orders_bmc``
      - BMC
-     - 17 cycles
-     - six slots after the sweep
-     - 105 s
+     - 19 cycles
+     - seven slots after the sweep
+     - 175 s
    * - ``obb_levels_bmc``
      - BMC
      - 16 cycles
-     - seven operations, six of them written back
-     - 220 s
+     - seven operations from reset, six of them written back
+     - 181 s
+
+``make formal PROOFS="obb_sched_prove obb_egress_prove obb_orders_bmc
+obb_levels_bmc" NPROC=2`` runs the builder's proofs, and
+``make formal`` runs them with the trigger's. Logs are in
+``build/formal/logs``, and each proof's SymbiYosys folder holds its traces.
 
 Limits
 ------
 
-Only the scheduler's property closes by induction. The bounds of the other
-three are short, because every further cycle roughly doubles the solver's
-time. Six slots fit in the order table's bound, for example an ADD, three
-CLEARs of its instrument (the list's limit for one instrument) and two
-lookups, but never a whole sweep round, so a list entry never leaves. The level book never fills a row, so ``p_deep_count``
-is only checked while D stays zero. The egress never fills its FIFO. The
-simulator versions of every property run in the unit and top testbenches on
-long random traffic, which is where these cases are reached.
+The order table and the level book are still bounded. Every further cycle
+roughly doubles the solver's time, so the bounds are short.
 
-We tried two ways of closing them. k-induction of the level book (depth 8,
-Bitwuzla) did not close, because the pipeline registers of an operation in
-flight are free at the start of the induction window and need invariants of
-their own. PDR on the egress was still deepening after 4 minutes. Both are
-the next steps.
+Seven slots fit in the order table's bound, for example an ADD, three
+CLEARs of its instrument (the list's limit for one instrument) and three
+lookups, but never a whole sweep round of 256 buckets, so a list entry
+never leaves.
 
-Running
--------
+The level book never fills a row within its bound, so ``p_deep_count`` is
+only checked while D stays zero. We tried a start from any side that meets
+the three properties, with the memory sweep taking another instrument, which
+reaches full rows, deep orders and every instrument state in its first
+operation. With the prices, quantities and counts of the side kept below
+64, the check of that one operation ran into a limit of ten minutes with
+bit-level BMC, and Bitwuzla and Yices had not finished it after six.
 
-``make formal PROOFS="obb_sched_prove obb_egress_bmc obb_orders_bmc
-obb_levels_prove" NPROC=2`` runs the builder's proofs, and ``make formal``
-runs them with the trigger's. Logs are in ``build/formal/logs``, and each
-proof's SymbiYosys folder holds its traces.
+The simulator versions of every property run in the unit and top testbenches
+on long random traffic, which is where these cases are reached.
+
+Closing the order table and the level book by induction needs invariants
+that tie the pipeline registers of every operation in flight (the row and
+header registers, the forwarding flags, the result register) to the
+followed words, as the egress proof does for its FIFO. k-induction of the
+level book without them (depth 8, Bitwuzla) did not close.
