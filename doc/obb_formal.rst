@@ -227,8 +227,8 @@ the FIFO pointers wrapping one entry early, the induction fails on
 ``a_pointers`` in 14 s, and the same copy fails ``a_pointers`` in the
 simulator (``backpressure_random``). With a turn applied to a hold register
 that is no longer open, the induction fails on the harness invariants, and
-a bounded run without them finds ``p_event_order`` failing in its fifth
-cycle from reset.
+a bounded run without them finds ``p_event_order`` failing at step 5 from
+reset.
 
 Running
 -------
