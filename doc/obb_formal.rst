@@ -223,8 +223,8 @@ proof (``h_invariants`` in ``egress_check.sv``):
   turn is pending exactly when it is held in an open hold register.
 
 Planted faults in a copy of the egress show that the proof can fail. With
-the FIFO pointers wrapping one entry early, the induction fails on
-``a_pointers`` in 14 s, and the same copy fails ``a_pointers`` in the
+the FIFO pointers wrapping one entry early, the induction fails on the
+check of ``a_pointers`` in 14 s, and the same copy fails ``a_pointers`` in the
 simulator (``backpressure_random``). With a turn applied to a hold register
 that is no longer open, the induction fails on the harness invariants, and
 a bounded run without them finds ``p_event_order`` failing at step 5 from
