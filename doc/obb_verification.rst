@@ -618,6 +618,38 @@ finding of the design review, named in the last column.
        phases, so that second CLEARs land in the cycle in which their entry
        leaves. The order must be gone after the second CLEAR.
      - B4
+   * - ``review_clear_hold_polls``
+     - Three CLEARs of one instrument, then a fourth that waits with ADDs
+       behind it while the order window reads one live order in a loop. The
+       hold must stay within the specification's bound with order reads,
+       and the reads within 64 cycles.
+     - R11
+   * - ``review_clear_burst``
+     - Twelve CLEARs of different instruments back to back with the list
+       empty, and twelve ADDs as a control. The CLEARs must enter at the
+       slot rate.
+     - R13
+   * - ``review_clear_round_edge``
+     - Second CLEARs one slot apart around the end of each list entry's
+       round, and the orders of the first CLEAR gone after the list empties.
+     - B4
+   * - ``review_sweep_meets_add``
+     - The sweep steps on each bucket in the slot after an ADD writes a new
+       order over a dead way. The order must stay found.
+     -
+   * - ``review_full_after_clear``
+     - A bucket pair full of a cleared instrument's orders, refilled in the
+       slots right after the CLEAR.
+     - B4
+   * - ``review_window_edges``, ``review_clear_all_windows``
+     - Book and order window writes 0 to 5 cycles after each message kind,
+       half of them behind two more messages on the same row, and window
+       writes set up right after a CLEAR_ALL.
+     - B3
+   * - ``review_publish_stall``
+     - PUBLISH packets, snapshots and an exhaustion turn with the output
+       ready 10, 40 and 70 % of the time.
+     -
    * - ``chain``
      - The builder's random feed with injected errors into the trigger, both
        models, snapshots and a book comparison (see Chained test with the
