@@ -103,8 +103,7 @@ models, the test plan, the cover points and the planted faults.
 
 Each figure names the make target that measured it. Synthesis figures are at
 the ASAP7 slow corner with the layout estimate of wire loads, from the release
-RTL (commit 2cafb2c, the synthesis that the release `make pnr` run below
-starts with).
+RTL (commit 2cafb2c).
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
@@ -144,7 +143,9 @@ leaves reset with every control output known.
 
 A path between two units is timed in two halves, one in each unit's layout.
 `make budgets` (also run by `make pnr`) shares the period at every boundary
-from a synthesis of the whole block with the units kept apart. The maximum
+from a synthesis of the whole block with the units kept apart, in which
+every net, also one into register or macro pins, is buffered to the fan-out
+limit of the budget constraints. The maximum
 delays of the two sides must add up to at least the period plus 100 ps, which
 holds 60 ps of wire and 40 ps of skew between the two units' registers.
 A port that is registered on both sides needs almost none of the period, and
@@ -169,21 +170,29 @@ buffers on `i_grant_core` alone.
 
 #### Results
 
-`make pnr PNR_CORES=4 NPROC=4` on commit 2cafb2c (the release RTL) gave the
-figures below, with every unit laid out in the same run. Slacks are the worst
-at each corner. Cells do not count fill and tap cells, and include the hold
-and repair buffers.
+`make pnr PNR_CORES=2 NPROC=3` on commit 90361e6 gave the figures below,
+with every unit laid out in the same run. The trigger's RTL is that of
+release 1.0.1 except for the memory wrapper, which now takes its macro choice
+from a package shared with the builder and was proved equivalent for every
+configuration, and the port budgets now come from a synthesis that also
+buffers nets into register and macro pins. Slacks are the worst at each
+corner. Cells do not count fill and tap cells, and include the hold and
+repair buffers.
 
 | Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes |
 |---|---|---|---|---|---|---|---|---|
-| `tio_matcher` | 4,091 | 0 | 272.0 / 676.3 | 33.4 / 3.1 | 0 | 0 | equal | 3.2 |
-| `tio_egress` | 4,550 | 0 | 209.9 / 405.6 | 37.1 / 4.8 | 0 | 0 | equal | 2.7 |
-| `tio_csr` | 5,209 | 2 | 78.1 / 167.0 | 19.3 / 2.7 | 0 | 0 | equal | 3.0 |
-| `tio_ingress` | 4,073 | 10 | 329.3 / 431.5 | 43.1 / 9.8 | 0 | 0 | equal | 2.6 |
-| `tio_shadow` | 12,048 | 48 | 632.1 / 769.6 | 33.9 / 6.3 | 0 | 0 | equal | 4.5 |
-| `tio_coalescer` | 9,819 | 23 | 154.2 / 529.0 | 37.6 / 11.1 | 0 | 0 | equal | 3.7 |
-| `tio_kernel` | 21,417 | 4 | 164.7 / 322.3 | 42.1 / 8.7 | 0 | 0 | equal | 6.1 |
-| `tio_queue_mgr` | 17,375 | 57 | 133.4 / 403.7 | 48.0 / 8.1 | 0 | 0 | equal | 6.1 |
+| `tio_matcher` | 4,096 | 0 | 280.3 / 569.1 | 29.4 / 3.1 | 0 | 0 | equal | 2.1 |
+| `tio_egress` | 4,564 | 0 | 173.2 / 334.1 | 40.4 / 5.5 | 0 | 0 | equal | 1.8 |
+| `tio_csr` | 5,161 | 2 | 45.8 / 156.6 | 23.0 / 3.8 | 0 | 0 | equal | 1.9 |
+| `tio_ingress` | 4,060 | 10 | 313.9 / 524.6 | 42.6 / 5.5 | 0 | 0 | equal | 2.0 |
+| `tio_shadow` | 11,694 | 48 | 460.4 / 689.9 | 33.9 / 8.9 | 0 | 0 | equal | 4.0 |
+| `tio_coalescer` | 9,586 | 23 | 187.4 / 557.1 | 37.4 / 7.6 | 0 | 0 | equal | 2.3 |
+| `tio_kernel` | 21,460 | 4 | 128.4 / 287.0 | 40.7 / 10.4 | 0 | 0 | equal | 4.0 |
+| `tio_queue_mgr` | 17,341 | 57 | 173.9 / 425.9 | 44.8 / 6.6 | 0 | 0 | equal | 5.1 |
+
+The release RTL of 1.0.1 (commit 2cafb2c) had also passed every unit under
+the earlier budgets, with the worst setup slack at +78.1 ps (WC, register
+unit) and the worst hold slack at +2.7 ps (BC, register unit).
 
 The whole block's synthesized netlist passed `gate_smoke` and
 `gate_reset_from_x`. Release 1.0 missed in three units (-35.5 ps of setup at
@@ -234,13 +243,18 @@ levels of a side see. It takes order messages at one slot every two cycles.
              book and order read windows
 ```
 
-### State
+### Release
 
-Every unit, message and error rule of the builder's plan is in the RTL and
-tested at the top level, in both simulators, with line and branch coverage,
-cover points, proofs and planted faults in continuous integration. It is not
-yet a release: its layout is not closed and its cell count is above the aim
-(see known issues).
+This is release 1.0 of the builder. Every unit, message and error rule of
+its plan is in the RTL and tested at the top level, in both simulators, with
+line and branch coverage, cover points, proofs and planted faults in
+continuous integration. Before the release the RTL of every unit was read
+against the specification for data corruption, waits without a bound,
+missing features and state read before it is written. No data corruption and
+no hang was found, and the three rate and bound faults that the reading
+showed are recorded in the third review of `doc/obb_design_review.rst`. The
+cell count stays above its aim after two attempts, and the layout's state is
+in the known issues.
 
 ### Features
 
@@ -275,29 +289,31 @@ findings with the check behind each.
 
 | Figure | Target | Measured | Target that measured it |
 |---|---|---|---|
-| Slot rate, 100,000 random messages, output ready, a CLEAR every 512 slots | one slot every two cycles, no other stall than maintenance slots | 124,395 slots in 248,785 cycles (2.000 cycles a slot) | `make test` (`obb_throughput`) |
+| Slot rate, 100,000 random messages, output ready, a CLEAR every 512 slots | one slot every two cycles, no other stall than maintenance slots | 124,171 slots in 248,339 cycles (2.000 cycles a slot) | `make test` (`obb_throughput`) |
+| CLEARs back to back, clear list with room | one slot every two cycles | 12 CLEARs in 20 cycles, against 21 for 12 ADDs | `make test` (`obb_review_clear_burst`) |
 | Latency, handshake of a packet's last message (an ADD at a new best price, idle block) to its beat with TLAST | at most 14 cycles | 9 to 10 cycles, both phases | `make test` (`obb_latency`) |
 | Capacity, 32,768 live orders through 1,000,000 messages of churn | no failed insert | 0 FULL with random ids and with sequential ids | `make test` (`obb_capacity_random`, `obb_capacity_sequential`) |
-| Input hold of a CLEAR in a recovery burst | at most 2 x 4,096 + 64 = 8,256 cycles (specification) | 7,026 cycles (`obb_recovery_burst`), 8,193 cycles (`obb_clear_list`) | `make test` |
-| Window write under full-rate traffic | within 64 cycles | at most 31 cycles | `make test` (`obb_windows_traffic`) |
-| Line and branch coverage of the top-level tests | at least 90 % each | 100.0 % of lines, 99.7 % of branches | `make coverage` |
-| Required cover points | every one hit | 64 of 64 | `make coverage` |
-| Proofs at small sizes, each property also an assertion in the simulator | | 4 of 4 pass: the scheduler's maintenance bound by induction, the egress (11 cycles), order table (17 cycles) and level book (16 cycles) bounded | `make formal` |
-| Planted faults (deliberate test bugs) | 30, at most two waived | 30 rows: 26 killed, 2 proved equivalent, 2 waived | `make mutants` |
-| Standard cells outside the macros, default sizes | below 45,000 | 79,607 (commit 391e751) | `make synth` |
-| Worst setup slack at 2.560 ns | not negative | +1.0 ps (layout estimate) | `make synth` |
-| Macros, default sizes | | 529 macros, 1,284,097 um2, 98.6 % of their bits used | `make synth` |
+| Input hold of a CLEAR in a recovery burst | at most 2 x 4,096 + 64 = 8,256 cycles, and 8,525 with order window reads served during the hold (specification) | 7,046 cycles (`obb_recovery_burst`), 8,193 cycles (`obb_clear_list`), 8,231 cycles with 134 order reads served (`obb_review_clear_hold_polls`) | `make test` |
+| Window write under full-rate traffic | within 64 cycles | at most 62 cycles (`obb_windows_traffic`, order reads that give way to a held CLEAR), 33 cycles (`obb_window_rate`) | `make test` |
+| Link held by the trigger in the chained test (map calls under a core that drops on every job) | the link held, with every book and event comparison made | 2,604 of 10,571 cycles of the stretch (24.6 %), longest stall 18 cycles | `make test` (`chain_hold`) |
+| Line and branch coverage of the top-level tests | at least 90 % each | COVERAGE_FIGURE | `make coverage` |
+| Required cover points | every one hit | COVER_FIGURE | `make coverage` |
+| Proofs at small sizes, each property also an assertion in the simulator | | 4 of 4 pass: the scheduler's maintenance bound and the egress's event order and TLAST by induction, the order table (19 cycles) and level book (16 cycles) bounded | `make formal` |
+| Planted faults (deliberate test bugs) | 30, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Standard cells outside the macros, default sizes | below 45,000 | SYNTH_CELLS | `make synth` |
+| Worst setup slack at 2.560 ns | not negative | SYNTH_SLACK (layout estimate) | `make synth` |
+| Macros, default sizes | | SYNTH_MACROS | `make synth` |
 
 ### Known issues
 
 | Issue | Reason and state |
 |---|---|
-| Standard cells above the aim | After two attempts `make synth` gives 79,607 standard cells against the aim of fewer than 45,000 (the first attempt gave 167,881). The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
-| Layout not closed at reduced sizes | One attempt of `make pnr-obb` (256 instruments and 256 buckets, unit by unit) routed the ingress, order table, egress and register unit with no DRC and equal netlists, but the level book stopped at global routing with congestion around its row register (164 macros), the ingress missed setup by 30.3 ps on the slot's order id bits (since removed by mixing the id in the ingress), and the order table missed by 83.0 ps on its registered `o_op`, which comes from a port budget that the budget synthesis derived from an unbuffered net of 172 loads. The gate-level smoke and reset-from-unknown runs passed. The second attempt on the final RTL has not been run. |
-| Builder proofs mostly bounded | Only the scheduler's maintenance bound is proved by induction. The egress (11 cycles), order table (17 cycles) and level book (16 cycles) are bounded proofs at small sizes with the restrictions listed in the proof page: within those bounds no clear-list entry leaves, no row fills and the egress FIFO does not fill. |
-| Reference model pauses its recovery checks after a pop meets a full-FIFO post try | The model cannot see the cycle of a post try, so when a RECOVERY pop meets a try still in flight that found the FIFO full, it prints a note and stops checking the FIFO, `RECOVERY_LEVEL`, `RECOVERY_OVERFLOW`, the posted bit and `o_irq` until the next CLEAR_ALL or reset. Tests that need these checks pop only when no post can be in flight, and `obb_recovery_meets` checks that case itself. |
-| The chained tests never stall the builder's output | In `chain_feed_1` and `chain_feed_2` the trigger never holds the link, so the builder's output stalls are covered only by the builder's own tests with a stalling sink (`obb_backpressure_random`, `obb_backpressure_long`). |
-| Two order table cases are not observed at the ports | A CLEAR in the cycle in which its list entry leaves (`c_clear_restarts_entry`) is not reached by the top-level tests, and a planted removal of the forwarding of the sweep's write into the next slot's read is not caught, because that slot judges its ways while the entry is still on the list. The forwarding stays in the RTL. |
+| Standard cells above the aim | After two attempts `make synth` gives SYNTH_CELLS standard cells against the aim of fewer than 45,000 (the first attempt gave 167,881). The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
+| LAYOUT_ISSUE |
+| Order table and level book proofs bounded | The scheduler and the egress are proved by induction. The order table (19 cycles) and the level book (16 cycles) are bounded proofs at small sizes with the restrictions listed in the proof page: within those bounds no clear-list entry leaves and no row fills. A level book check of one operation from any consistent side, which would reach full rows, did not finish within ten minutes. The simulator versions of these properties run in every top-level test. |
+| CLEAR hold bound with order window reads | An order window read that meets the sweep's tile keeps the sweep from stepping in its slot. While a CLEAR waits, a read gives its slot to the sweep for up to 56 cycles and then takes at most one slot in 32, so the specification states the hold as at most 8,525 cycles with reads served during it, against 8,256 without them. |
+| Sweep round under order window polling | Outside a held CLEAR an order read keeps its maintenance slot, so that every maintenance request is served within 16 slots. While software reads the order window in a loop and every message reads the sweep's tile, the sweep can stand still and clear-list entries stay. A CLEAR that then needs an entry to leave is held within the bound above. The specification states the exception. |
+| A planted removal of the sweep's write forwarding is not observed at the ports | The slot after a sweep step's write-back reads the old bucket but judges its ways while the list entry is still there, so it frees the same dead ways itself. No row of the mutant table plants this removal, and no equivalence proof settles it. The forwarding stays in the RTL. The forwarding of a message's write into the sweep is planted (BM031) and killed by `obb_review_sweep_meets_add`. |
 | A removal that finds no level is not reached at the top level | The specification makes it unreachable from the ports while the order table and the level book agree. The level book's unit test covers it. |
 
 ### Layout of the builder
