@@ -300,15 +300,15 @@ findings with the check behind each.
 | Required cover points | every one hit | COVER_FIGURE | `make coverage` |
 | Proofs at small sizes, each property also an assertion in the simulator | | 4 of 4 pass: the scheduler's maintenance bound and the egress's event order and TLAST by induction, the order table (19 cycles) and level book (16 cycles) bounded | `make formal` |
 | Planted faults (deliberate test bugs) | 30, at most two waived | MUTANT_FIGURE | `make mutants` |
-| Standard cells outside the macros, default sizes | below 45,000 | SYNTH_CELLS | `make synth` |
-| Worst setup slack at 2.560 ns | not negative | SYNTH_SLACK (layout estimate) | `make synth` |
-| Macros, default sizes | | SYNTH_MACROS | `make synth` |
+| Standard cells outside the macros, default sizes | below 45,000 | 80,193 (commit 54556e9) | `make synth` (`make synth-obb`) |
+| Worst setup slack at 2.560 ns | not negative | +91.0 ps (layout estimate) | `make synth` (`make synth-obb`) |
+| Macros, default sizes | | 529 macros, 1,284,097 um2, 98.6 % of their bits used | `make synth` (`make synth-obb`) |
 
 ### Known issues
 
 | Issue | Reason and state |
 |---|---|
-| Standard cells above the aim | After two attempts `make synth` gives SYNTH_CELLS standard cells against the aim of fewer than 45,000 (the first attempt gave 167,881). The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
+| Standard cells above the aim | After two attempts (167,881, then 79,607 standard cells) `make synth` gives 80,193 against the aim of fewer than 45,000, the rest coming from the fixes of the CLEAR rate and hold. The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
 | LAYOUT_ISSUE |
 | Order table and level book proofs bounded | The scheduler and the egress are proved by induction. The order table (19 cycles) and the level book (16 cycles) are bounded proofs at small sizes with the restrictions listed in the proof page: within those bounds no clear-list entry leaves and no row fills. A level book check of one operation from any consistent side, which would reach full rows, did not finish within ten minutes. The simulator versions of these properties run in every top-level test. |
 | CLEAR hold bound with order window reads | An order window read that meets the sweep's tile keeps the sweep from stepping in its slot. While a CLEAR waits, a read gives its slot to the sweep for up to 56 cycles and then takes at most one slot in 32, so the specification states the hold as at most 8,525 cycles with reads served during it, against 8,256 without them. |
