@@ -456,9 +456,19 @@ layout adds are hold buffers. Detailed routing then took up to 20 ps of hold
 slack from the paths into the row register, and the repair after global
 routing therefore keeps 30 ps of hold slack in hand on this unit.
 
-``make pnr-obb OBB_PNR_UNITS=tio_obb_levels`` gave the figures below. The
-unit synthesizes to 22,580 cells, and the layout adds about 6,900 hold
-buffers and the clock tree.
+A first layout met every path that starts or ends at a register or macro,
+but missed setup and hold on two paths that ran from ``i_post_room`` straight
+to the outputs, to the ``RECOVERY_OVERFLOW`` counter line and to the post
+valid. The port budgets left such a path through two unit boundaries at most
+58 ps, the minimum delays of its two ports asked for at least 40 ps, and a
+cell is about twice as fast at the fast corner as at the slow one, so no
+delay met both. The level book now sends its registered try to the register
+unit, which pushes the post or counts the overflow itself (see Posts above),
+so neither path exists any more.
+
+``make pnr-obb OBB_PNR_UNITS="tio_obb_levels tio_obb_csr"`` on commit
+6824e57 gave the figures below. The unit synthesizes to about 22,600 cells,
+and the layout adds the hold buffers and the clock tree.
 
 .. list-table::
    :header-rows: 1
@@ -470,22 +480,10 @@ buffers and the clock tree.
      - Router DRC
      - Unrouted nets
      - Equivalence
-   * - 46,233
+   * - 45,442
      - 164
-     - -0.5 / 28.7
-     - -25.8 / -33.4
+     - 189.7 / 347.7
+     - 1.0 / 12.3
      - 0
      - 0
      - equal
-
-Every path that starts or ends at a register or macro meets setup and hold
-at both corners. The misses in this layout are on the two paths that then ran
-from ``i_post_room`` straight to the outputs, to the ``RECOVERY_OVERFLOW``
-counter line and to the post valid. The port budgets left the first at most
-58 ps for setup, while the minimum delays of the two ports asked for at least
-40 ps for hold, and a cell is about twice as fast at the fast corner as at
-the slow one, so no delay met both bounds. The level book has since sent its
-registered try to the register unit, which pushes the post or counts the
-overflow itself (see Posts above), so neither path exists any more. The
-figures above were taken before that change, and the unit's layout must be
-run again for new ones.
