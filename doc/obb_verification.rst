@@ -674,7 +674,8 @@ Measurements
 Each measurement is printed by its test and checked there against the
 specification. The figures below were taken in the simulator with
 ``make test TESTS="obb_throughput obb_latency obb_capacity_random
-obb_capacity_sequential obb_recovery_burst obb_sweep_blocked"``.
+obb_capacity_sequential obb_recovery_burst obb_clear_list obb_sweep_blocked
+obb_review_clear_hold_polls obb_review_clear_burst"`` on commit 54556e9.
 
 .. list-table::
    :header-rows: 1
@@ -686,7 +687,7 @@ obb_capacity_sequential obb_recovery_burst obb_sweep_blocked"``.
    * - ``throughput``
      - 100,000 messages at full rate, a CLEAR every 512 slots: at most
        32/15 cycles a slot plus 32 cycles
-     - 124,395 slots in 248,785 cycles (2.000 cycles a slot)
+     - 124,171 slots in 248,339 cycles (2.000 cycles a slot)
    * - ``latency``
      - At most 14 cycles from the closing handshake to the event
      - 9 to 10 cycles, 24 samples in both phases
@@ -698,15 +699,22 @@ obb_capacity_sequential obb_recovery_burst obb_sweep_blocked"``.
      - 0 FULL, 32,767 to 32,768 live orders
    * - ``recovery_burst``
      - Input hold at most 2 x ``BUCKETS`` + 64 = 8,256 cycles
-     - 7,026 cycles, 48 instruments recovered in 18,608 cycles
+     - 7,046 cycles, 48 instruments recovered in 18,672 cycles
    * - ``clear_list``
      - As above
-     - 8,193 cycles for a fourth CLEAR of one instrument, 7,203 for the
+     - 8,193 cycles for a fourth CLEAR of one instrument, 7,231 for the
        seventeenth of a full list
+   * - ``review_clear_hold_polls``
+     - Input hold at most (2 x ``BUCKETS`` + 64) x 32/31 + 2 = 8,525 cycles
+       with order window reads served during the hold
+     - 8,231 cycles with 134 reads served
+   * - ``review_clear_burst``
+     - CLEARs with room on the list at the slot rate
+     - 12 CLEARs in 20 cycles, 12 ADDs in 21
    * - ``sweep_blocked``
      - 12,800 slots with the sweep waiting on their tile: at most 32/15
        cycles a slot plus 32 cycles
-     - 12,800 slots in 26,108 cycles (2.040 cycles a slot, bound 27,339)
+     - 12,800 slots in 26,109 cycles (2.040 cycles a slot, bound 27,339)
 
 The long tests take about a minute each in the simulator.
 
@@ -769,9 +777,7 @@ Known failures
 Failing tests stay in the list and are named with their reason in
 ``dv/tests/known_failures.txt`` until the RTL is fixed.
 
-``registers`` fails because reads of the unlisted addresses 0x200 and 0x210
-complete without ``PSLVERR``, while writes to them are refused as they
-should be.
+No builder test is a known failure in this release.
 
 Planted faults
 --------------
