@@ -57,9 +57,12 @@ export POST_CTS_TCL = $(SYN_DIR)/io_latency.tcl
 export SKIP_CTS_REPAIR_TIMING = 1
 
 # The repair after global routing keeps slack in hand for detailed routing,
-# which took 6 to 12 ps of hold slack from the order table's paths from
+# which took up to 27 ps of hold slack from the order table's paths from
 # i_slot, and up to 20 ps from the level book's paths into its row register
 export HOLD_SLACK_MARGIN = 25
+ifeq ($(DESIGN_NAME),tio_obb_orders)
+  export HOLD_SLACK_MARGIN = 40
+endif
 ifeq ($(DESIGN_NAME),tio_obb_levels)
   export HOLD_SLACK_MARGIN  = 30
   export SETUP_SLACK_MARGIN = 10
