@@ -252,9 +252,10 @@ continuous integration. Before the release the RTL of every unit was read
 against the specification for data corruption, waits without a bound,
 missing features and state read before it is written. No data corruption and
 no hang was found, and the three rate and bound faults that the reading
-showed are recorded in the third review of `doc/obb_design_review.rst`. The
-cell count stays above its aim after two attempts, and the layout's state is
-in the known issues.
+showed are recorded in the third review of `doc/obb_design_review.rst`. Its
+layout at reduced sizes meets every check of the release flow (see Layout of
+the builder), and its cell count stays above the aim after two attempts (see
+known issues).
 
 ### Features
 
@@ -309,7 +310,6 @@ findings with the check behind each.
 | Issue | Reason and state |
 |---|---|
 | Standard cells above the aim | After two attempts (167,881, then 79,607 standard cells) `make synth` gives 80,193 against the aim of fewer than 45,000, the rest coming from the fixes of the CLEAR rate and hold. The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
-| LAYOUT_ISSUE |
 | Order table and level book proofs bounded | The scheduler and the egress are proved by induction. The order table (19 cycles) and the level book (16 cycles) are bounded proofs at small sizes with the restrictions listed in the proof page: within those bounds no clear-list entry leaves and no row fills. A level book check of one operation from any consistent side, which would reach full rows, did not finish within ten minutes. The simulator versions of these properties run in every top-level test. |
 | CLEAR hold bound with order window reads | An order window read that meets the sweep's tile keeps the sweep from stepping in its slot. While a CLEAR waits, a read gives its slot to the sweep for up to 56 cycles and then takes at most one slot in 32, so the specification states the hold as at most 8,525 cycles with reads served during it, against 8,256 without them. |
 | Sweep round under order window polling | Outside a held CLEAR an order read keeps its maintenance slot, so that every maintenance request is served within 16 slots. While software reads the order window in a loop and every message reads the sweep's tile, the sweep can stand still and clear-list entries stay. A CLEAR that then needs an entry to leave is held within the bound above. The specification states the exception. |
@@ -332,19 +332,36 @@ synthesized netlist of the reduced block runs `smoke` in the builder's
 testbench and, started from unknown values, must leave reset with every
 control output known.
 
-`make pnr-obb NPROC=3 PNR_CORES=3` on commit 3109601 (before the order table's
-area rework and the move of the id mix into the ingress) gave:
+The level book's row macros are stacked in bit order by a placement script
+of its own (`syn/tio_obb_macro_place.tcl`), so that each level's logic sits
+beside its own macros. The repair after global routing keeps hold slack in
+hand for detailed routing (25 ps, 40 ps in the order table and 30 ps in the
+level book, see `syn/tio_obb_config.mk`).
+
+The figures below come from three runs of `make pnr-obb` on the release RTL
+(commit 6824e57 and later commits that change only documents and layout
+settings): `OBB_PNR_UNITS="tio_obb_levels tio_obb_csr"` on commit 6824e57,
+`OBB_PNR_UNITS="tio_obb_ingress tio_obb_egress"` on commit 6824e57 and
+`OBB_PNR_UNITS=tio_obb_orders` on commit db40687. Each run synthesizes the
+reduced block, derives the port budgets of every unit and runs the
+gate-level tests.
 
 | Unit | Cells | Macros | Setup WC / BC (ps) | Hold WC / BC (ps) | Router DRC | Unrouted nets | Equivalence | Minutes |
 |---|---|---|---|---|---|---|---|---|
-| `tio_obb_ingress` | 3,108 | 0 | -30.3 / 77.1 | 7.3 / 3.4 | 0 | 0 | equal | 2.5 |
-| `tio_obb_csr` | 4,839 | 0 | 415.6 / 521.5 | 35.8 / 4.2 | 0 | 0 | equal | 3.2 |
-| `tio_obb_egress` | 8,750 | 0 | 497.8 / 601.5 | 40.7 / 4.6 | 0 | 0 | equal | 3.5 |
-| `tio_obb_levels` | 22,612 (synthesis) | 164 | not routed | not routed | | | not run | 32.4 |
-| `tio_obb_orders` | 60,804 | 66 | -83.0 / 197.2 | 14.3 / 0.2 | 0 | 0 | equal | 14.1 |
+| `tio_obb_ingress` | 5,915 | 0 | 267.4 / 369.1 | 43.7 / 25.7 | 0 | 0 | equal | 1.8 |
+| `tio_obb_csr` | 5,168 | 0 | 365.0 / 428.1 | 45.7 / 25.3 | 0 | 0 | equal | 1.6 |
+| `tio_obb_egress` | 9,129 | 0 | 552.3 / 657.9 | 59.1 / 24.4 | 0 | 0 | equal | 1.8 |
+| `tio_obb_levels` | 45,442 | 164 | 189.7 / 347.7 | 1.0 / 12.3 | 0 | 0 | equal | 10.5 |
+| `tio_obb_orders` | 63,367 | 66 | 206.9 / 552.6 | 22.2 / 10.3 | 0 | 0 | equal | 4.2 |
 
 The netlist of the whole reduced block passed `gate_smoke` and
-`gate_reset_from_x`.
+`gate_reset_from_x` in every run. The first attempt, on an earlier RTL, left
+the level book unrouted (its macros sorted by name put every column against
+one cluster of row logic) and missed setup in the order table by 83 ps, on a
+budget taken from a net into 162 macro pins that the budget synthesis had
+left unbuffered. Later runs missed hold at BC by a few picoseconds in the
+order table with less slack kept in hand, and in the level book on two paths
+from the register unit straight to its outputs, which the RTL no longer has.
 
 ## Repository
 
@@ -353,6 +370,7 @@ The netlist of the whole reduced block passed `gate_smoke` and
 | `rtl/` | The trigger, listed by `tio_obt.f` in compile order. `rtl/obb/` holds the builder, listed by `tio_obb.f`. `rtl/ram/` holds the memory wrappers and the simulation models of the macros (`models.f`). |
 | `dv/tb/`, `dv/model/`, `dv/unit/` | The trigger's testbench, C transaction and arbiter models, and unit testbenches |
 | `dv/obb/` | The builder's testbench (`tb/`), C reference model (`model/`), unit testbenches of the order table and the level book (`unit/`) and the chained test with the trigger (`chain/`) |
+| `dv/common/` | The APB4 master and bus checks that the testbenches of both blocks share |
 | `dv/gate/` | Gate-level runs of both blocks' netlists |
 | `dv/tests/` | Test list of both blocks, the Verilator subset, known failures |
 | `dv/coverage/` | Required cover points and coverage exclusions of each block |
