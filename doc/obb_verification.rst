@@ -752,7 +752,7 @@ Lines that no test can reach are excluded with their reason in
        Verilator does not count an if arm that returns from a function,
        although this one runs in every access
 
-The figures below were taken with ``make coverage NPROC=3``.
+The figures below were taken with ``make coverage`` on commit bb8a196.
 
 .. list-table::
    :header-rows: 1
@@ -763,13 +763,13 @@ The figures below were taken with ``make coverage NPROC=3``.
      - Reached
    * - Lines
      - 90 %
-     - 100.0 % (1,234 of 1,234)
+     - 100.0 % (1,250 of 1,250)
    * - Branches
      - 90 %
-     - 100.0 % (352 of 352)
+     - 99.7 % (361 of 362)
    * - Required cover points
      - all
-     - 64 of 64
+     - 65 of 65
 
 Known failures
 --------------

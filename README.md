@@ -297,10 +297,10 @@ findings with the check behind each.
 | Input hold of a CLEAR in a recovery burst | at most 2 x 4,096 + 64 = 8,256 cycles, and 8,525 with order window reads served during the hold (specification) | 7,046 cycles (`obb_recovery_burst`), 8,193 cycles (`obb_clear_list`), 8,231 cycles with 134 order reads served (`obb_review_clear_hold_polls`) | `make test` |
 | Window write under full-rate traffic | within 64 cycles | at most 62 cycles (`obb_windows_traffic`, order reads that give way to a held CLEAR), 33 cycles (`obb_window_rate`) | `make test` |
 | Link held by the trigger in the chained test (map calls under a core that drops on every job) | the link held, with every book and event comparison made | 2,604 of 10,571 cycles of the stretch (24.6 %), longest stall 18 cycles | `make test` (`chain_hold`) |
-| Line and branch coverage of the top-level tests | at least 90 % each | COVERAGE_FIGURE | `make coverage` |
-| Required cover points | every one hit | COVER_FIGURE | `make coverage` |
+| Line and branch coverage of the top-level tests | at least 90 % each | 100.0 % of lines, 99.7 % of branches | `make coverage` |
+| Required cover points | every one hit | 65 of 65 | `make coverage` |
 | Proofs at small sizes, each property also an assertion in the simulator | | 4 of 4 pass: the scheduler's maintenance bound and the egress's event order and TLAST by induction, the order table (19 cycles) and level book (16 cycles) bounded | `make formal` |
-| Planted faults (deliberate test bugs) | 30, at most two waived | MUTANT_FIGURE | `make mutants` |
+| Planted faults (deliberate test bugs) | 30, at most two waived | 31 rows: 27 killed, 2 proved equivalent, 2 waived | `make mutants` |
 | Standard cells outside the macros, default sizes | below 45,000 | 80,193 (commit 54556e9) | `make synth` (`make synth-obb`) |
 | Worst setup slack at 2.560 ns | not negative | +91.0 ps (layout estimate) | `make synth` (`make synth-obb`) |
 | Macros, default sizes | | 529 macros, 1,284,097 um2, 98.6 % of their bits used | `make synth` (`make synth-obb`) |
@@ -403,17 +403,17 @@ Which tool runs each step, and the versions used, are in `tools/README.rst`.
 
 Continuous integration (`.ci/run`) runs the six stages in a fresh clone and
 prints the wall time of each. On an 8-core machine of the reference kind, a
-run on a clean clone of this release (every stage passing, 24 minutes in all)
-took:
+run on a clean clone of this release (commit bb8a196, every stage passing,
+21 minutes in all) took:
 
 | Stage | Wall time | Aim |
 |---|---|---|
-| `make lint` | 11 s | lint, elaboration and tests within 10 minutes |
+| `make lint` | 7 s | lint, elaboration and tests within 10 minutes |
 | `make elab` | under 1 s | |
-| `make test` | 580 s | |
-| `make coverage` | 208 s | coverage, proofs and planted faults within 30 minutes |
-| `make formal` | 307 s | |
-| `make mutants` | 349 s | |
+| `make test` | 473 s | |
+| `make coverage` | 190 s | coverage, proofs and planted faults within 30 minutes |
+| `make formal` | 269 s | |
+| `make mutants` | 334 s | |
 
 On a machine with fewer cores `make test`, `make formal` and `make mutants`
 take longer, since they run their jobs side by side on `NPROC` cores.
