@@ -309,8 +309,8 @@ findings with the check behind each.
 
 | Issue | Reason and state |
 |---|---|
-| Standard cells above the aim | After two attempts (167,881, then 79,607 standard cells) `make synth` gives 80,193 against the aim of fewer than 45,000, the rest coming from the fixes of the CLEAR rate and hold. The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
-| Order table and level book proofs bounded | The scheduler and the egress are proved by induction. The order table (19 cycles) and the level book (16 cycles) are bounded proofs at small sizes with the restrictions listed in the proof page: within those bounds no clear-list entry leaves and no row fills. A level book check of one operation from any consistent side, which would reach full rows, did not finish within ten minutes. The simulator versions of these properties run in every top-level test. |
+| Standard cells above the aim | After two attempts (167,881, then 79,607 standard cells) `make synth` gives 80,193 against the aim of fewer than 45,000, after the fixes of the CLEAR rate and hold added about 600. The second attempt cut the level book's row copies and split the order table's buckets into valid bits, keys and payload, so that the sweep touches only the valid bits. |
+| Order table and level book proofs bounded | The scheduler and the egress are proved by induction. The order table (19 cycles) and the level book (16 cycles) are bounded proofs at small sizes with the restrictions listed in the proof page: within those bounds no clear-list entry leaves and no row fills. A level book check of one operation from any consistent side, which would reach full rows, did not finish within ten minutes. Every property of these proofs also runs as an assertion in the simulator. |
 | CLEAR hold bound with order window reads | An order window read that meets the sweep's tile keeps the sweep from stepping in its slot. While a CLEAR waits, a read gives its slot to the sweep for up to 56 cycles and then takes at most one slot in 32, so the specification states the hold as at most 8,525 cycles with reads served during it, against 8,256 without them. |
 | Sweep round under order window polling | Outside a held CLEAR an order read keeps its maintenance slot, so that every maintenance request is served within 16 slots. While software reads the order window in a loop and every message reads the sweep's tile, the sweep can stand still and clear-list entries stay. A CLEAR that then needs an entry to leave is held within the bound above. The specification states the exception. |
 | A planted removal of the sweep's write forwarding is not observed at the ports | The slot after a sweep step's write-back reads the old bucket but judges its ways while the list entry is still there, so it frees the same dead ways itself. No row of the mutant table plants this removal, and no equivalence proof settles it. The forwarding stays in the RTL. The forwarding of a message's write into the sweep is planted (BM031) and killed by `obb_review_sweep_meets_add`. |
