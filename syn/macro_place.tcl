@@ -38,11 +38,30 @@ proc column_key {name} {
   return $name
 }
 
+# A caller that sets macro_order to "bits" before sourcing this script gets
+# the macros of each 32-bit slice of a tiled memory together, the slices in
+# bit order, and every second column running top down (see the level book's
+# placement script)
+proc slice_key {name} {
+  set name [string map {\\ ""} $name]
+  if {[regexp {^(.*)g_(?:tile|row)\[([0-9]+)\][./]g_col\[([0-9]+)\](.*)$} $name -> head tile col tail]} {
+    return [format "%s%05d.%05d%s" $head $col $tile $tail]
+  }
+  return $name
+}
+
+set bit_order [expr {[info exists macro_order] && $macro_order eq "bits"}]
+
 set macros {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
   if {[$master isBlock]} {
-    lappend macros [list [$master getHeight] [column_key [$inst getName]] $inst]
+    if {$bit_order} {
+      set key [slice_key [$inst getName]]
+    } else {
+      set key [column_key [$inst getName]]
+    }
+    lappend macros [list [$master getHeight] $key $inst]
   }
 }
 set macros [lsort -index 1 $macros]
@@ -71,6 +90,30 @@ foreach entry $macros {
 }
 if {$column ne {}} {
   lappend columns $column
+}
+
+# In bit order every second column runs top down. Its macros are all of one
+# kind, so they swap places without moving the slots.
+if {$bit_order} {
+  set snaked {}
+  set index 0
+  foreach column $columns {
+    if {$index % 2 == 1} {
+      set slots {}
+      set insts {}
+      foreach item $column {
+        lappend slots [lindex $item 1]
+        lappend insts [lindex $item 0]
+      }
+      set column {}
+      foreach inst [lreverse $insts] y $slots {
+        lappend column [list $inst $y]
+      }
+    }
+    lappend snaked $column
+    incr index
+  }
+  set columns $snaked
 }
 
 # Pin edges go 20 nm past an M5 track, as in the columns that routed clean

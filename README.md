@@ -332,9 +332,9 @@ synthesized netlist of the reduced block runs `smoke` in the builder's
 testbench and, started from unknown values, must leave reset with every
 control output known.
 
-The level book's row macros are stacked in bit order by a placement script
-of its own (`syn/tio_obb_macro_place.tcl`), so that each level's logic sits
-beside its own macros. The repair after global routing keeps hold slack in
+The level book's row macros are stacked in bit order
+(`syn/tio_obb_macro_place.tcl` asks the shared column placement for that
+order), so that each level's logic sits beside its own macros. The repair after global routing keeps hold slack in
 hand for detailed routing (25 ps, 40 ps in the order table and 30 ps in the
 level book, see `syn/tio_obb_config.mk`).
 
