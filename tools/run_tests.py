@@ -5,8 +5,9 @@ A list line reads: name filelist top seed [words...]. The words are plusargs
 (+name or +name=value, passed to the simulation), random-init[=MODULE] (the
 module's registers and memories start at random values, tio_obt by default),
 timeout=SECONDS and long (a test of minutes, started ahead of the Verilator
-builds and the other tests so that it does not finish last). Lines ending in .c, .cc or .cpp in a file list are DPI
-sources.
+builds and the other tests so that it does not finish last). Lines ending in
+.c, .cc or .cpp in a file list are DPI sources. The coverage script reads the
+list through parse_list.
 """
 
 import argparse
