@@ -12,10 +12,14 @@ import sys
 import time
 
 BUILD_TIMEOUT = 1800
-DEFAULT_TIMEOUT = 300
 PASS_LINE = "TEST PASSED"
 FAIL_MARKS = ("ERROR", "FATAL", "%Error", "%Fatal")
 C_SUFFIXES = (".c", ".cc", ".cpp")
+
+
+# The test list is read as the test runner reads it
+sys.path.insert(0, os.path.join(os.path.dirname(os.path.dirname(os.path.abspath(__file__))), "tools"))
+from run_tests import ListError, parse_list  # noqa: E402
 
 
 class CoverageError(Exception):
@@ -31,37 +35,14 @@ def read_lines(path):
 
 
 def read_tests(path, filelist, top):
-    """Tests of the list that run the top-level testbench."""
-    tests = []
-    for number, text in read_lines(path):
-        words = text.split()
-        if len(words) < 4 or not words[3].isdigit():
-            raise CoverageError(f"{path}:{number}: expected name, file list, top and seed")
-        name, test_list, test_top, seed = words[:4]
-        if test_list != filelist or test_top != top:
-            continue
-        plusargs = []
-        random_init = False
-        timeout = DEFAULT_TIMEOUT
-        long_run = False
-        for word in words[4:]:
-            if word.startswith("+"):
-                plusargs.append(word)
-            elif word.startswith("random-init"):
-                random_init = True
-            elif re.fullmatch(r"timeout=\d+", word):
-                timeout = int(word.split("=", 1)[1])
-            elif word == "long":
-                long_run = True
-            else:
-                raise CoverageError(f"{path}:{number}: unknown word {word}")
-        tests.append({"name": name, "seed": int(seed), "plusargs": plusargs,
-                      "random_init": random_init, "timeout": timeout, "long": long_run})
+    """Tests of the list that run the top-level testbench, the long ones first."""
+    try:
+        tests = [test for test in parse_list(path) if test.filelist == filelist and test.top == top]
+    except ListError as error:
+        raise CoverageError(str(error)) from error
     if not tests:
         raise CoverageError(f"no test in {path} runs {filelist} with top {top}")
-
-    # Tests of minutes start first
-    return sorted(tests, key=lambda test: not test["long"])
+    return sorted(tests, key=lambda test: not test.long_run)
 
 
 def read_known(path):
@@ -159,20 +140,20 @@ def judge(log_path, code):
 
 
 def run_test(args, binary, test):
-    data = os.path.abspath(os.path.join(args.build, "data", test["name"] + ".dat"))
-    log_path = os.path.join(args.build, "logs", test["name"] + ".log")
+    data = os.path.abspath(os.path.join(args.build, "data", test.name + ".dat"))
+    log_path = os.path.join(args.build, "logs", test.name + ".log")
     if os.path.exists(data):
         os.remove(data)
-    command = [binary, f"+verilator+seed+{test['seed']}", f"+seed={test['seed']}",
+    command = [binary, f"+verilator+seed+{test.seed}", f"+seed={test.seed}",
                f"+verilator+coverage+file+{data}"]
-    if test["random_init"]:
+    if test.random_module:
         command.append("+verilator+rand+reset+2")
-    command += test["plusargs"]
+    command += test.plusargs
     start = time.monotonic()
-    reason = judge(log_path, run_logged(command, log_path, test["timeout"]))
+    reason = judge(log_path, run_logged(command, log_path, test.timeout))
     if reason is None and not os.path.exists(data):
         reason = "no coverage data written"
-    return test["name"], reason, time.monotonic() - start, data
+    return test.name, reason, time.monotonic() - start, data
 
 
 def parse_points(path):
