@@ -114,15 +114,13 @@ mutants: sources
 
 # Line and branch coverage in Verilator, at least 90 % of each, the trigger
 # first and then the builder; a miss fails only after both ran
-OBB_COVER_SKIP := rtl/ram/models rtl/obb/tio_obb_pkg.sv rtl/obb/tio_obb_levels_pkg.sv
-
 coverage: sources
 	status=0; \
 	python3 scripts/coverage.py --build $(BUILD)/coverage -j $(NPROC) \
 	  --missed $(BUILD)/coverage/missed.txt || status=1; \
 	python3 scripts/coverage.py --filelist dv/obb/tb/tb_obb.f --top tb_obb \
 	  --build $(BUILD)/coverage_obb -j $(NPROC) --missed $(BUILD)/coverage_obb/missed.txt \
-	  --skip $(OBB_COVER_SKIP) --cover-points dv/coverage/obb_cover_points.txt \
+	  --cover-points dv/coverage/obb_cover_points.txt \
 	  --exclusions dv/coverage/obb_exclusions.txt || status=1; \
 	exit $$status
 

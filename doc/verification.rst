@@ -788,6 +788,32 @@ each cover point with the number of cycles in which it held. It fails when a
 listed name has a count of zero, and also when the name does not occur in the
 build at all, for example after a cover property was renamed.
 
+The same runs measure line and branch coverage of every SystemVerilog file
+that ``tb`` compiles from ``rtl/``, packages included. Lines and branches
+must each reach 90 % over all these files. Verilator gives no scope to a
+package that holds only parameters, types and functions, and then drops the
+coverage points of its functions. The build therefore makes parameters public
+(``--public-params``), which gives every package a scope. ``tio_pkg`` holds
+only types and constants and has no coverage point.
+
+What is left out is listed with its reason in
+``dv/coverage/exclusions.txt``, one entry a line. An entry names a line, a
+range of lines, a function or a whole file or folder (``all``). An entry that
+matches no coverage point is stale and fails the target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Lines
+     - Reason
+   * - Seven functions of ``tio_ram_1r1w``, three of ``tio_mult`` and two of
+       ``tio_ram_pkg``
+     - Constant functions, which run only during elaboration.
+   * - ``rtl/ram/models/``
+     - Simulation models of the memory macros. The macros are placed as hard
+       macros, and the models are not synthesized.
+
 Verilator 5.052 limits how the points can be written. A covergroup's
 ``get_coverage()`` returns 0 and ``binsof`` is ignored, so a covergroup may
 use plain bins and crosses only. A cover property inside a generate loop is

@@ -113,9 +113,13 @@ def build(args):
     with open(flat_list, "w", encoding="utf-8") as handle:
         handle.write("\n".join(sources) + "\n")
     log_path = os.path.join(args.build, "build.log")
+
+    # Verilator gives no scope to a package that holds only parameters, types and functions, and
+    # then never registers the coverage points of its functions. Public parameters give every
+    # package a scope, so that these functions are measured like module code.
     command = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "--x-initial", "unique",
-               "--coverage-line", "--coverage-user", "--top-module", args.top, "-Mdir", folder, "-o", "sim",
-               "-j", str(args.jobs), "-f", flat_list]
+               "--coverage-line", "--coverage-user", "--public-params", "--top-module", args.top,
+               "-Mdir", folder, "-o", "sim", "-j", str(args.jobs), "-f", flat_list]
     code = run_logged(command, log_path, BUILD_TIMEOUT)
     if code != 0:
         raise CoverageError(f"testbench build {'timed out' if code is None else 'failed'}, see {log_path}")
@@ -206,9 +210,10 @@ def function_lines(source, name):
 
 
 def read_exclusions(path):
-    """(file, first line, last line, reason, list line) for each line of the exclusion file.
+    """(path, first line, last line, reason, list line) for each line of the exclusion file.
 
-    A line reads file:line, file:first-last or file function:NAME, then the reason.
+    A line reads file:line, file:first-last, file function:NAME, file all or folder/ all, then the
+    reason. A whole file or folder has None for its lines.
     """
     exclusions = []
     if not os.path.exists(path):
@@ -221,19 +226,34 @@ def read_exclusions(path):
                                match.group(4), number))
             continue
         match = re.fullmatch(r"(\S+)\s+function:(\w+)\s+(\S.*)", text)
+        if match:
+            first, last = function_lines(match.group(1), match.group(2))
+            exclusions.append((os.path.normpath(match.group(1)), first, last, match.group(3), number))
+            continue
+        match = re.fullmatch(r"(\S+)\s+all\s+(\S.*)", text)
         if not match:
-            raise CoverageError(f"{path}:{number}: expected file:line[-line] or file function:NAME, and a reason")
-        first, last = function_lines(match.group(1), match.group(2))
-        exclusions.append((os.path.normpath(match.group(1)), first, last, match.group(3), number))
+            raise CoverageError(f"{path}:{number}: expected file:line[-line], file function:NAME, file all "
+                                "or folder/ all, and a reason")
+        target = match.group(1)
+        folder = target.endswith("/")
+        if not (os.path.isdir(target) if folder else os.path.isfile(target)):
+            kind = "folder" if folder else "file (a folder ends in /)"
+            raise CoverageError(f"{path}:{number}: no {kind} {target}")
+        exclusions.append((os.path.normpath(target) + (os.sep if folder else ""), None, None,
+                           match.group(2), number))
     return exclusions
 
 
-def shipped(path, args):
+def excludes(entry, source, line):
+    target, first, last = entry[:3]
+    if first is None:
+        return source.startswith(target) if target.endswith(os.sep) else source == target
+    return source == target and first <= line <= last
+
+
+def measured(path, args):
     path = os.path.normpath(path)
-    if not path.startswith(os.path.normpath(args.rtl) + os.sep) or not path.endswith(".sv"):
-        return False
-    return not any(path == os.path.normpath(skip) or path.startswith(os.path.normpath(skip) + os.sep)
-                   for skip in args.skip)
+    return path.startswith(os.path.normpath(args.rtl) + os.sep) and path.endswith(".sv")
 
 
 def percent(hit, total):
@@ -249,10 +269,10 @@ def code_report(points, args):
     for point in points:
         kind = point.get("t")
         source = os.path.normpath(point.get("f", ""))
-        if kind not in ("line", "branch") or not shipped(source, args):
+        if kind not in ("line", "branch") or not measured(source, args):
             continue
         line = int(point["l"])
-        excluded = [entry for entry in exclusions if entry[0] == source and entry[1] <= line <= entry[2]]
+        excluded = [entry for entry in exclusions if excludes(entry, source, line)]
         if excluded:
             used.update(entry[4] for entry in excluded)
             continue
@@ -265,13 +285,14 @@ def code_report(points, args):
             branches[key] = branches.get(key, 0) + point["count"]
     stale = [entry for entry in exclusions if entry[4] not in used]
     if stale:
-        for entry in stale:
-            print(f"exclusion {entry[0]}:{entry[1]}-{entry[2]} (line {entry[4]}) matches no coverage point")
+        for target, first, last, _, number in stale:
+            scope = f"{target} all" if first is None else f"{target}:{first}-{last}"
+            print(f"exclusion {scope} (line {number}) matches no coverage point")
         raise CoverageError("stale exclusions")
 
     files = sorted({key[0] for key in lines} | {key[0] for key in branches})
     if not files:
-        raise CoverageError("no coverage point falls in the shipped RTL")
+        raise CoverageError(f"no coverage point falls in {args.rtl}")
     print(f"{'File':<34}{'Lines':>16}{'':>9}{'Branches':>16}")
     totals = [0, 0, 0, 0]
     for source in files:
@@ -340,7 +361,6 @@ def main():
     parser.add_argument("--filelist", default="dv/tb/tb.f")
     parser.add_argument("--top", default="tb")
     parser.add_argument("--rtl", default="rtl")
-    parser.add_argument("--skip", nargs="*", default=["rtl/ram/models", "rtl/tio_pkg.sv"])
     parser.add_argument("--exclusions", default="dv/coverage/exclusions.txt")
     parser.add_argument("--cover-points", default="dv/coverage/cover_points.txt")
     parser.add_argument("--threshold", type=float, default=90.0)
