@@ -364,8 +364,13 @@ The recovery FIFO holds up to 16 instruments. A post is tried in every slot
 that marks it, and never for a CLEAR. A try that finds room pushes the
 instrument and sets posted. A try that finds the FIFO full counts
 ``RECOVERY_OVERFLOW`` and leaves the instrument marked and unposted, so that a
-later slot of the instrument posts it. The state of every instrument can be
-read in the book window. ``o_irq`` is high while ``CTRL.IRQ_EN`` is set and
+later slot of the instrument posts it. A MODIFY marks in its first slot when
+its id is not found or its first level operation counts ``NO_LEVEL`` or
+``OVERFLOW``, and in its second slot when its add step overflows or its side
+is exhausted. A PUBLISH marks in the slot of each exhausted side, bid first.
+With the FIFO full, a MODIFY that marks in its first slot therefore counts
+``RECOVERY_OVERFLOW`` twice, and one that marks in its second slot once. The
+state of every instrument can be read in the book window. ``o_irq`` is high while ``CTRL.IRQ_EN`` is set and
 the FIFO is not empty, one cycle after either changes.
 
 Level events
@@ -479,9 +484,10 @@ messages still leave. Counters and ``CTRL`` keep their values.
 Registers
 ---------
 
-Every register is 32 bits at a word address. An access to an address not
-listed, or a write to a read-only register, sets ``o_pslverr``; a read then
-returns 0 and a write changes nothing. Accesses complete in two to four
+Every register is 32 bits at a word address. Bits not listed read 0 and are
+ignored on write. An access to an address not listed, or a write to a
+read-only register, sets ``o_pslverr``; a read then returns 0 and a write
+changes nothing. Accesses complete in two to four
 cycles, except that window writes wait as described below.
 
 .. list-table::
@@ -504,7 +510,7 @@ cycles, except that window writes wait as described below.
    * - 0x008
      - ``CTRL``
      - RW
-     - Bit 0 ``IRQ_EN``, reset 0. Other bits read 0.
+     - Bit 0 ``IRQ_EN``, reset 0
    * - 0x00C
      - ``RECOVERY``
      - RO
@@ -615,9 +621,10 @@ point and of none after it, and never part of a MODIFY or PUBLISH. That point
 is no later than the write's completion. It is no earlier than the write's
 setup cycle less the messages that still wait in the input buffer, which
 holds at most two, so the copy can miss at most the two newest messages
-accepted before the setup cycle. While the stream runs, a window write
-completes within 64 cycles of its setup cycle, or later if it meets the
-memory sweep after reset or a CLEAR_ALL.
+accepted before the setup cycle, not counting malformed messages without
+``i_s_tlast``, which never wait in the input buffer. While the stream runs, a
+window write completes within 64 cycles of its setup cycle, or later if it
+meets the memory sweep after reset or a CLEAR_ALL.
 
 Requests that meet
 ------------------
