@@ -48,8 +48,9 @@ What the model keeps
    * - Events
      - The queue of events owed, and the event held for an open packet.
    * - Undo records
-     - What each of the last eight messages changed, so that the state
-       before it can be rebuilt for a window copy.
+     - What each of the last eight well-formed messages changed, so that the
+       state before it can be rebuilt for a window copy. A malformed message
+       changes nothing and has no record.
 
 The self-test checks the level array against books summed from a plain
 list of orders under random traffic, so a fault in the level operations
@@ -184,9 +185,15 @@ Windows
 
 A window write fixes a set of candidate copies. The first candidate is the
 state after the messages accepted before the setup cycle, less the two newest
-of them (the input buffer), but never less a message that has already left the
-pipeline. Every message accepted up to completion adds the state after it.
-The older candidates come from the undo records. Each later read of a window
+of them that took an input buffer entry, but never less a message that has
+already left the pipeline. A malformed message without ``i_s_tlast`` is
+dropped at the port and takes no entry, so it is not one of the two, while a
+malformed message with ``i_s_tlast`` is. For example, after ADD, ADD and a
+malformed message without ``i_s_tlast`` on the same side, a ``BOOK_SEL`` write
+set up in the next cycle may show the side without either ADD. With three
+ADDs in front of the malformed message, the first ADD must be in the copy.
+Every message accepted up to completion adds the state after it. The older
+candidates come from the undo records. Each later read of a window
 word keeps only the candidates that have the value read, and a read that no
 candidate has is an error. For example, a ``BOOK_SEL`` write set up in the
 cycle of an ADD to the same side may show N without the ADD, and then
@@ -285,8 +292,8 @@ The model decides these points, which the specification leaves open or where
 it had to change:
 
 * The second slot of a MODIFY or PUBLISH is a slot of its instrument even
-  when the MODIFY found no order. A MODIFY that marks its instrument while the
-  FIFO is full therefore counts ``RECOVERY_OVERFLOW`` twice.
+  when the MODIFY found no order, so a MODIFY that marks in its first slot
+  makes two post tries.
 * Exhaustion of a MODIFY is judged in its second slot, also when the price is
   unchanged.
 * A remove that empties a level whose quantity is below the removed quantity
@@ -348,7 +355,8 @@ on a failure:
        after a meet
    * - Registers
      - ``PSLVERR`` cases, ``STATUS.INIT`` during the sweep, window copies
-       around the setup cycle, window writes before and after a CLEAR_ALL's
+       around the setup cycle and behind a malformed message with and
+       without ``i_s_tlast``, window writes before and after a CLEAR_ALL's
        sweep
    * - Bounds
      - A CLEAR held by a full clear list, whose count must be exact once
@@ -357,7 +365,7 @@ on a failure:
      - 30,000 messages on unbuilt instruments against books and orders kept
        in a plain list, with window and counter reads
    * - Planted faults
-     - 40 wrong responses, each of which the model must report, ten of them
+     - 42 wrong responses, each of which the model must report, ten of them
        after a pop that met a try of a full FIFO (a count, level, posted bit
        or entry that no order gives, and ``o_irq`` low)
 

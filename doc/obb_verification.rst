@@ -650,6 +650,28 @@ finding of the design review, named in the last column.
      - PUBLISH packets, snapshots and an exhaustion turn with the output
        ready 10, 40 and 70 % of the time.
      -
+   * - ``recovery_slots``
+     - With the recovery FIFO held full, MODIFYs that mark in their first
+       slot (id not found, first step above 2^32 - 1 or below zero) and only
+       in their second (add step above the limit, side exhausted after the
+       add step), and PUBLISHes with the ask, the bid and both sides
+       exhausted. ``RECOVERY_OVERFLOW`` must grow by exactly 2 for a MODIFY
+       marking in its first slot and 1 for one marking in its second, and by
+       1, 2 and 2 for the PUBLISHes.
+     - B2
+   * - ``book_sel_fields``
+     - ``BOOK_SEL`` writes with bits 31:17 and 15:12 set, on both sides. No
+       ``PSLVERR``, the read-back keeps bits 16 and 11:0 only, and the copy
+       is the side the stimulus built. ``CTRL`` writes with other bits set.
+     -
+   * - ``window_malformed``
+     - Two or three ADDs that insert at level 0, then a malformed message
+       without or with ``TLAST``, and a ``BOOK_SEL`` write set up 0 to 9
+       cycles after the first ADD. From the handshake cycles the testbench
+       bounds how many ADDs the copy holds and checks level 0. At least one
+       write must be set up within two cycles after a malformed message
+       without ``TLAST`` behind two ADDs.
+     - B3
    * - ``chain``
      - The builder's random feed with injected errors into the trigger, both
        models, snapshots and a book comparison (see Chained test with the
@@ -723,9 +745,11 @@ Coverage
 
 ``make coverage`` builds ``tb_obb`` in Verilator with line, branch and
 cover point coverage, runs every ``obb_*`` test of the list on it and merges
-the passing ones. The builder's RTL is measured, that is every module in
-``rtl/obb`` and the two RAM wrappers, while the packages and the macro models
-are left out. Lines and branches must each reach 90 %, every cover point
+the passing ones. Every file that ``tb_obb`` compiles from ``rtl/`` is
+measured, that is the modules and packages in ``rtl/obb`` and the RAM wrappers
+with their package, and only the macro models are left out as a whole. The
+packages are measured as for the trigger (Tioga-OBT verification, section
+Cover points). Lines and branches must each reach 90 %, every cover point
 named in ``dv/coverage/obb_cover_points.txt`` must be hit, and a failing test
 that is not a known failure fails the target too. The trigger's coverage runs
 first in the same target, and both must pass.
@@ -738,8 +762,14 @@ forwarding, the egress hold register and the recovery FIFO. ``NO_LEVEL`` has a c
 because it cannot be reached from the ports (see Test plan). The level book's
 unit test covers it.
 
-Lines that no test can reach are excluded with their reason in
-``dv/coverage/obb_exclusions.txt``:
+The order id mix in ``tio_obb_pkg`` and the saturation of event quantities
+in ``tio_obb_levels_pkg`` are counted as lines only, because Verilator gives
+no branch point to a conditional operator inside a function. The saturated
+quantity is checked at the ports by ``errors_level`` (the largest order).
+
+Lines that no test can reach and the macro models are excluded with their
+reason in ``dv/coverage/obb_exclusions.txt``, in the same form as the
+trigger's exclusions:
 
 .. list-table::
    :header-rows: 1
@@ -751,8 +781,14 @@ Lines that no test can reach are excluded with their reason in
      - The branch on the tile count is fixed by the parameters, and
        Verilator does not count an if arm that returns from a function,
        although this one runs in every access
+   * - ``ceil_div`` and ``best_kind`` of ``tio_ram_pkg``
+     - Constant functions, which run only during elaboration
+   * - ``rtl/ram/models/``
+     - Simulation models of the memory macros. The macros are placed as hard
+       macros, and the models are not synthesized
 
-The figures below were taken with ``make coverage`` on commit bb8a196.
+The figures below were taken with ``make coverage`` on the working tree of
+this change.
 
 .. list-table::
    :header-rows: 1
@@ -763,7 +799,7 @@ The figures below were taken with ``make coverage`` on commit bb8a196.
      - Reached
    * - Lines
      - 90 %
-     - 100.0 % (1,250 of 1,250)
+     - 100.0 % (1,270 of 1,270)
    * - Branches
      - 90 %
      - 99.7 % (361 of 362)

@@ -16,6 +16,8 @@
 #define LOOKAHEAD 4u
 
 // The input buffer holds at most two messages, which a window copy may miss.
+// A malformed message without i_s_tlast is dropped at the port and takes no
+// entry, so it is not one of the two.
 #define BUFFER_MISS 2u
 
 // Bounds on how long a message can stay in flight while the output is
@@ -146,7 +148,15 @@ static struct {
   uint32_t counters_before[HISTORY][OBB_NUM_COUNTERS];
   uint64_t cost_before[HISTORY];
   uint64_t total_cost;
+  uint8_t buffered[HISTORY];
+
+  // Undo records of the well-formed messages only, since a malformed one
+  // changes nothing. Any number of malformed messages can then sit among
+  // the messages that a window copy may miss.
   obb_undo_t undo[UNDO_DEPTH];
+  uint64_t undos;
+  uint64_t undos_before[HISTORY];
+  uint64_t clear_all_undo;
 
   // Progress: every message below done has left the pipeline, and all of
   // them have by serial_end + TAIL_CYCLES unless events are owed.
@@ -406,6 +416,7 @@ static void model_init(unsigned instruments, unsigned buckets)
   m.store = obb_store_new(instruments, buckets);
 
   m.messages = 0;
+  m.undos = 0;
   m.last_accept = 0;
   memset(m.counters, 0, sizeof(m.counters));
   m.total_cost = 0;
@@ -1047,6 +1058,7 @@ static void pending_start(uint64_t first)
   int live = 0;
   unsigned count = 0;
   const obb_order_t *found;
+  uint64_t oldest_undo = first < m.messages ? m.undos_before[ring(first)] : m.undos;
 
   candidates_clear(&m.pending, m.pending_kind == WINDOW_BOOK ? OBB_BOOK_WORDS : ORDER_WORDS);
   if (m.pending_kind == WINDOW_BOOK) {
@@ -1061,8 +1073,8 @@ static void pending_start(uint64_t first)
     order_words(live ? &order : NULL, states[count++]);
   }
 
-  for (uint64_t message = m.messages; message > first; message--) {
-    const obb_undo_t *undo = &m.undo[(message - 1) % UNDO_DEPTH];
+  for (uint64_t serial = m.undos; serial > oldest_undo; serial--) {
+    const obb_undo_t *undo = &m.undo[(serial - 1) % UNDO_DEPTH];
     if (m.pending_kind == WINDOW_BOOK) {
       const obb_instr_t *before = obb_undo_instr(undo, m.pending_instr);
       if (before != NULL) {
@@ -1088,7 +1100,7 @@ static void pending_start(uint64_t first)
   while (count > 0) {
     count--;
     candidates_add(&m.pending, states[count]);
-    if (m.pending_meets_clear_all && count >= m.messages - m.clear_all_message) {
+    if (m.pending_meets_clear_all && count >= m.undos - m.clear_all_undo) {
       candidates_add(&m.pending_before_clear_all, states[count]);
     }
   }
@@ -1147,6 +1159,7 @@ static void clear_all(uint64_t cycle, obb_undo_t *undo)
   post_op(POST_FLUSH, 0);
   m.have_clear_all = 1;
   m.clear_all_message = m.messages;
+  m.clear_all_undo = m.undos - 1;
   m.clear_all_cycle = cycle;
 }
 
@@ -1190,13 +1203,16 @@ void tio_obb_model_message(uint64_t cycle, uint32_t w7, uint32_t w6, uint32_t w5
   (void)oldest_in_flight(cycle);
   memcpy(m.counters_before[ring(m.messages)], m.counters, sizeof(m.counters));
   m.cost_before[ring(m.messages)] = m.total_cost;
-  undo = &m.undo[m.messages % UNDO_DEPTH];
-  obb_undo_release(undo);
+  m.buffered[ring(m.messages)] = !bad || msg.last;
+  m.undos_before[ring(m.messages)] = m.undos;
 
   events.count = 0;
   if (bad) {
     m.counters[OBB_CNT_MALFORMED]++;
   } else {
+    undo = &m.undo[m.undos % UNDO_DEPTH];
+    obb_undo_release(undo);
+    m.undos++;
     m.counters[msg.opcode - 1]++;
     if (msg.opcode == OBB_MSG_CLEAR_ALL) {
       if (m.pending_kind != WINDOW_NONE) {
@@ -1633,18 +1649,22 @@ void tio_obb_model_apb_setup(uint64_t cycle, uint32_t write, uint32_t addr, uint
     return;
   }
 
-  // The copy may miss the newest messages accepted before this cycle, but
-  // not one that has already left the pipeline.
+  // The copy may miss the newest messages accepted before this cycle that
+  // took an input buffer entry, and the dropped ones among them, but not
+  // one that has already left the pipeline.
   first = m.messages;
   if (first > 0 && m.last_accept == cycle) {
     first--;
   }
-  first = first > BUFFER_MISS ? first - BUFFER_MISS : 0;
+  for (unsigned missed = 0; first > 0 && missed < BUFFER_MISS && m.messages - first < HISTORY - 1;) {
+    first--;
+    missed += m.buffered[ring(first)];
+  }
   if (first < m.setup_oldest) {
     first = m.setup_oldest;
   }
-  if (m.messages - first >= UNDO_DEPTH) {
-    first = m.messages - (UNDO_DEPTH - 1);
+  while (first < m.messages && m.undos - m.undos_before[ring(first)] >= UNDO_DEPTH) {
+    first++;
   }
   m.setup_first = first;
   pending_start(first);

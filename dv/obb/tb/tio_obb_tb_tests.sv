@@ -538,6 +538,7 @@ package tio_obb_tb_test_pkg;
   `include "tio_obb_tb_tests_rate.svh"
   `include "tio_obb_tb_tests_recovery.svh"
   `include "tio_obb_tb_tests_review.svh"
+  `include "tio_obb_tb_tests_windows.svh"
 
   function automatic test_base create_test(input string name);
     test_base tests[$];
@@ -582,6 +583,9 @@ package tio_obb_tb_test_pkg;
       test_review_full_after_clear review_full_after_clear = new();
       test_review_clear_all_windows review_clear_all_windows = new();
       test_review_sweep_meets_add review_sweep_meets_add = new();
+      test_recovery_slots        recovery_slots = new();
+      test_book_sel_fields       book_sel_fields = new();
+      test_window_malformed      window_malformed = new();
 
       tests = '{smoke, opcodes, level_cases, full_row, modify_exhaustion, errors_order,
                 errors_level, malformed, unbuilt_errors, recovery_overflow, clear_list,
@@ -591,7 +595,8 @@ package tio_obb_tb_test_pkg;
                 sweep_blocked, recovery_meets, window_rate, recovery_race, clear_leave,
                 review_clear_hold_polls, review_clear_burst, review_clear_round_edge,
                 review_window_edges, review_publish_stall, review_full_after_clear,
-                review_clear_all_windows, review_sweep_meets_add};
+                review_clear_all_windows, review_sweep_meets_add, recovery_slots, book_sel_fields,
+                window_malformed};
     end
     foreach (tests[index]) begin
       if (tests[index].name == name) begin

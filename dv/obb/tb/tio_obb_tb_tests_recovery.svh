@@ -251,3 +251,214 @@ class test_clear_leave extends test_base;
     expect_counter(CNT_DUPLICATE, 0, "clear_leave");
   endtask
 endclass
+
+// Post tries of the two slots of MODIFY and PUBLISH against a full recovery
+// FIFO. Each step marks an instrument of its own that was not marked before,
+// and no RECOVERY read comes between, so every try of the step is counted.
+// A MODIFY tries twice when it marks in its first slot (id not found, or an
+// overflow of its first level operation) and once when it marks only in its
+// second (an overflow of its add step, or exhaustion). A PUBLISH tries twice
+// when its bid side is exhausted and once when only its ask side is.
+class test_recovery_slots extends test_base;
+  localparam int unsigned FILL = 1800;
+  localparam int unsigned MISSING = 1820;
+  localparam int unsigned DEEP = 1821;
+  localparam int unsigned SAME_PRICE = 1822;
+  localparam int unsigned ADD_STEP = 1823;
+  localparam int unsigned ASK_EXHAUSTED = 1824;
+  localparam int unsigned BID_EXHAUSTED = 1825;
+  localparam int unsigned BOTH_EXHAUSTED = 1826;
+  localparam int unsigned UNDERFLOW = 1827;
+  localparam longint unsigned BASE = 64'h5107_0000_0000;
+  localparam int unsigned NEAR_MAX = QTY_MAX - 1;
+  localparam int unsigned HALF = 32'h8000_0000;
+  localparam int unsigned PUBLISHES = RECOVERY_DEPTH + 5 + 3;
+
+  int unsigned tries;
+  int unsigned exhausted;
+  int unsigned overflows;
+  int unsigned not_found;
+
+  function new();
+    super.new("recovery_slots", PUBLISHES * PUBLISH_EVENTS, 150, 300_000);
+  endfunction
+
+  function automatic longint unsigned order_id(
+    input int unsigned instr,
+    input side_e       side,
+    input int unsigned index
+  );
+    return BASE + (longint'(instr) << 12) + (longint'(side) << 8) + index;
+  endfunction
+
+  function automatic int unsigned row_price(
+    input side_e       side,
+    input int unsigned index
+  );
+    return side == SIDE_BID ? 3000 - 2 * index : 1000 + 2 * index;
+  endfunction
+
+  // 32 levels and a deep order, then the worst levels deleted down to the
+  // given count
+  function automatic void deep_side(
+    input int unsigned instr,
+    input side_e       side,
+    input int unsigned levels
+  );
+    for (int unsigned index = 0; index < NUM_ROW_LEVELS; index++) begin
+      void'(e.add(instr, side, order_id(instr, side, index), row_price(side, index), 10 + index));
+    end
+    void'(e.add(instr, side, order_id(instr, side, 100), side == SIDE_BID ? 100 : 9000, 1));
+    for (int unsigned index = NUM_ROW_LEVELS - 1; index >= levels; index--) begin
+      void'(e.delete_order(instr, order_id(instr, side, index)));
+    end
+  endfunction
+
+  // Three levels near the top, never exhausted
+  function automatic void short_side(
+    input int unsigned instr,
+    input side_e       side
+  );
+    for (int unsigned index = 0; index < 3; index++) begin
+      void'(e.add(instr, side, order_id(instr, side, index), row_price(side, index), 5 + index));
+    end
+  endfunction
+
+  task automatic expect_state(
+    input int unsigned instr,
+    input side_e       side,
+    input int unsigned n,
+    input int unsigned deep,
+    input bit          unbuilt,
+    input bit          marked,
+    input string       what
+  );
+    check_book(instr, side, n, deep, unbuilt, marked, 1'b0, what);
+  endtask
+
+  // Counts after one step, from the running totals of the expected deltas
+  task automatic expect_step(
+    input int unsigned step_tries,
+    input int unsigned step_exhausted,
+    input int unsigned step_overflows,
+    input int unsigned step_not_found,
+    input string       what
+  );
+    tries     += step_tries;
+    exhausted += step_exhausted;
+    overflows += step_overflows;
+    not_found += step_not_found;
+    e.settle();
+    expect_counter(CNT_RECOVERY_OVERFLOW, tries, what);
+    expect_counter(CNT_EXHAUSTED, exhausted, what);
+    expect_counter(CNT_OVERFLOW, overflows, what);
+    expect_counter(CNT_NOT_FOUND, not_found, what);
+    expect_recovery_level(RECOVERY_DEPTH, what);
+  endtask
+
+  virtual task body();
+    int unsigned filled[$];
+
+    // Built instruments for the MODIFY steps
+    e.build(MISSING);
+    e.build(DEEP);
+    e.build(SAME_PRICE);
+    e.build(ADD_STEP);
+    deep_side(DEEP, SIDE_BID, NUM_EVENT_LEVELS);
+    void'(e.add(SAME_PRICE, SIDE_BID, order_id(SAME_PRICE, SIDE_BID, 0), 500, 1));
+    void'(e.add(SAME_PRICE, SIDE_BID, order_id(SAME_PRICE, SIDE_BID, 1), 500, NEAR_MAX));
+    void'(e.add(ADD_STEP, SIDE_BID, order_id(ADD_STEP, SIDE_BID, 0), 600, 1));
+    void'(e.add(ADD_STEP, SIDE_BID, order_id(ADD_STEP, SIDE_BID, 1), 600, NEAR_MAX));
+    void'(e.add(ADD_STEP, SIDE_BID, order_id(ADD_STEP, SIDE_BID, 2), 590, 5));
+
+    // A level held at the limit while unbuilt, which counts OVERFLOW without
+    // a marking, and then shrunk below its last order's quantity
+    void'(e.add(UNDERFLOW, SIDE_BID, order_id(UNDERFLOW, SIDE_BID, 0), 800, HALF));
+    void'(e.add(UNDERFLOW, SIDE_BID, order_id(UNDERFLOW, SIDE_BID, 1), 800, HALF));
+    void'(e.publish(UNDERFLOW));
+    void'(e.delete_order(UNDERFLOW, order_id(UNDERFLOW, SIDE_BID, 0)));
+
+    // Snapshots for the PUBLISH steps, still unbuilt, so that their
+    // exhaustion counts but marks nothing yet
+    deep_side(ASK_EXHAUSTED, SIDE_ASK, NUM_EVENT_LEVELS - 1);
+    short_side(ASK_EXHAUSTED, SIDE_BID);
+    deep_side(BID_EXHAUSTED, SIDE_BID, NUM_EVENT_LEVELS - 1);
+    short_side(BID_EXHAUSTED, SIDE_ASK);
+    deep_side(BOTH_EXHAUSTED, SIDE_BID, NUM_EVENT_LEVELS - 1);
+    deep_side(BOTH_EXHAUSTED, SIDE_ASK, NUM_EVENT_LEVELS - 1);
+    e.settle();
+
+    expect_state(DEEP, SIDE_BID, NUM_EVENT_LEVELS, 1, 1'b0, 1'b0, "row of 16 with a deep order");
+    expect_state(SAME_PRICE, SIDE_BID, 1, 0, 1'b0, 1'b0, "level at the limit");
+    expect_state(ADD_STEP, SIDE_BID, 2, 0, 1'b0, 1'b0, "level at the limit and one below");
+    expect_state(UNDERFLOW, SIDE_BID, 1, 0, 1'b0, 1'b0, "level below its order");
+    expect_state(ASK_EXHAUSTED, SIDE_ASK, NUM_EVENT_LEVELS - 1, 1, 1'b1, 1'b0, "unbuilt ask side");
+    expect_state(BID_EXHAUSTED, SIDE_BID, NUM_EVENT_LEVELS - 1, 1, 1'b1, 1'b0, "unbuilt bid side");
+
+    // Fill the FIFO
+    for (int unsigned index = 0; index < RECOVERY_DEPTH; index++) begin
+      void'(e.publish(FILL + index));
+    end
+    e.settle();
+    for (int unsigned index = 0; index < RECOVERY_DEPTH; index++) begin
+      void'(e.delete_order(FILL + index, order_id(FILL + index, SIDE_BID, 0)));
+      filled.push_back(FILL + index);
+    end
+    e.settle();
+    expect_recovery_level(RECOVERY_DEPTH, "FIFO filled");
+    snapshot();
+    tries     = 0;
+    exhausted = 0;
+    overflows = 0;
+    not_found = 0;
+
+    // MODIFY of an id that is not found: both slots
+    void'(e.modify(MISSING, order_id(MISSING, SIDE_BID, 0), 700, 3));
+    expect_step(2, 0, 0, 1, "MODIFY not found");
+    expect_state(MISSING, SIDE_BID, 0, 0, 1'b0, 1'b1, "MODIFY not found");
+
+    // MODIFY that moves the only order of level 3 below every level: the
+    // remove step leaves 15 levels and the add step goes deep, so the side
+    // is exhausted once both are done
+    void'(e.modify(DEEP, order_id(DEEP, SIDE_BID, 3), 50, 5));
+    expect_step(1, 1, 0, 0, "MODIFY exhausts its side");
+    expect_state(DEEP, SIDE_BID, NUM_EVENT_LEVELS - 1, 2, 1'b0, 1'b1, "MODIFY exhausts its side");
+
+    // MODIFY at the same price that takes the level past 2^32 - 1 in its
+    // first level operation, and one whose remove step goes below zero
+    void'(e.modify(SAME_PRICE, order_id(SAME_PRICE, SIDE_BID, 0), 500, 2));
+    expect_step(2, 0, 1, 0, "MODIFY overflows its first step");
+    expect_state(SAME_PRICE, SIDE_BID, 1, 0, 1'b0, 1'b1, "MODIFY overflows its first step");
+
+    void'(e.modify(UNDERFLOW, order_id(UNDERFLOW, SIDE_BID, 1), 810, 4));
+    expect_step(2, 0, 1, 0, "MODIFY underflows its first step");
+    expect_state(UNDERFLOW, SIDE_BID, 1, 0, 1'b0, 1'b1, "MODIFY underflows its first step");
+
+    // MODIFY whose add step lands on the level at the limit
+    void'(e.modify(ADD_STEP, order_id(ADD_STEP, SIDE_BID, 2), 600, 1));
+    expect_step(1, 0, 1, 0, "MODIFY overflows its add step");
+    expect_state(ADD_STEP, SIDE_BID, 1, 0, 1'b0, 1'b1, "MODIFY overflows its add step");
+
+    // PUBLISH with the ask side exhausted marks in its second slot, with the
+    // bid side exhausted in its first
+    void'(e.publish(ASK_EXHAUSTED));
+    expect_step(1, 1, 0, 0, "PUBLISH, ask side exhausted");
+    expect_state(ASK_EXHAUSTED, SIDE_ASK, NUM_EVENT_LEVELS - 1, 1, 1'b0, 1'b1,
+                 "PUBLISH, ask side exhausted");
+
+    void'(e.publish(BID_EXHAUSTED));
+    expect_step(2, 1, 0, 0, "PUBLISH, bid side exhausted");
+    expect_state(BID_EXHAUSTED, SIDE_BID, NUM_EVENT_LEVELS - 1, 1, 1'b0, 1'b1,
+                 "PUBLISH, bid side exhausted");
+
+    void'(e.publish(BOTH_EXHAUSTED));
+    expect_step(2, 2, 0, 0, "PUBLISH, both sides exhausted");
+
+    // Nothing else was counted, and the FIFO still holds the filling ones
+    expect_counter(CNT_NO_LEVEL, 0, "recovery slots");
+    expect_counter(CNT_DUPLICATE, 0, "recovery slots");
+    expect_counter(CNT_FULL, 0, "recovery slots");
+    expect_recovery(e, filled, "drain");
+    expect_recovery_level(0, "drained");
+  endtask
+endclass

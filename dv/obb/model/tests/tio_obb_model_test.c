@@ -595,6 +595,37 @@ static void case_registers(void)
   select_book(20, BID);
   read_reg(BOOK_INFO, UNBUILT | 1u, 0);
   expect_clean();
+
+  // A malformed message without TLAST never enters the input buffer, so the
+  // two messages before it may still wait there.
+  begin("window copy missing two ADDs before a dropped message");
+  reset_block(SIZE, SIZE);
+  add(20, BID, 1, 50, 5, 0);
+  add(20, BID, 2, 51, 5, 0);
+  send(9, 0, 20, 3, 52, 5, 0);
+  write_reg(BOOK_SEL, 20, 0, 10);
+  read_reg(BOOK_INFO, UNBUILT, 0);
+  read_reg(BOOK_PRICE(0), 0, 0);
+  expect_clean();
+
+  begin("window copy missing three ADDs before a dropped message");
+  reset_block(SIZE, SIZE);
+  add(20, BID, 1, 50, 5, 0);
+  add(20, BID, 2, 51, 5, 0);
+  add(20, BID, 3, 52, 5, 0);
+  send(9, 0, 20, 4, 53, 5, 0);
+  write_reg(BOOK_SEL, 20, 0, 10);
+  read_reg(BOOK_INFO, UNBUILT, 0);
+  expect_caught();
+
+  begin("window copy missing two ADDs before a malformed message with TLAST");
+  reset_block(SIZE, SIZE);
+  add(20, BID, 1, 50, 5, 0);
+  add(20, BID, 2, 51, 5, 0);
+  send(9, 0, 20, 3, 52, 5, 1);
+  write_reg(BOOK_SEL, 20, 0, 10);
+  read_reg(BOOK_INFO, UNBUILT, 0);
+  expect_caught();
 }
 
 static void case_in_flight(void)
