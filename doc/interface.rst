@@ -173,9 +173,10 @@ carries:
 A batch that touches more than 64 slots is split. The slots touched before the
 65th form a batch of their own whose sequence number is that of the last
 mapped event before the event that touched the 65th slot, the split is counted in
-``SPLITS``, and the 65th slot starts the next batch. A split is not a batch
-boundary for map calls. A batch in which no event
-is mapped produces no job.
+``SPLITS``, and the 65th slot starts the next batch. Where a rule counts from
+a batch's closing handshake, the split-off batch counts from the handshake of
+the event that touched the 65th slot. A split is not a batch boundary for map
+calls. A batch in which no event is mapped produces no job.
 
 Depth kernel
 ~~~~~~~~~~~~
@@ -248,10 +249,21 @@ Remapping) are not counted. A job on the slot of the oldest record can be
 folded into it in the cycle in which it is staged, and the staged record then
 carries that job with ``CONFLATED`` set.
 
+A record taken out of the queue for staging can still be discarded by a marker
+that follows that cycle's job, before ``o_arb_staged`` shows it. It is then
+neither delivered nor dropped, and the job finds its place free. For example,
+core 5 has one credit, a staged record and a full queue of 32 with slot 491 at
+the head. Its staged record is granted in cycle g, a job that makes a new
+record of core 5 is applied in the same cycle, and the enter marker of a map
+call onto slot 491 follows that job. The job's record is queued without a drop,
+``o_arb_staged`` of core 5 stays low until the next record is staged, slot
+491's record is neither delivered nor counted in ``DROPS``, and slot 491
+starts again with resync.
+
 A granted record is delivered with the accumulated mask and the two flags, the
-instrument, sequence number and d_J (with the core's ``J`` at grant time) of
-the slot's latest job, all as they stood before any job was applied in the
-grant cycle. Granting clears the record state (mask zero, flags clear, not
+instrument, sequence number and d_J (with the core's ``J`` in force at the
+start of the grant cycle) of the slot's latest job, all as they stood before
+any job was applied in the grant cycle. Granting clears the record state (mask zero, flags clear, not
 pending). A job applied in the grant cycle or later therefore starts the next
 record.
 
@@ -594,7 +606,8 @@ Where requests meet
      - The oldest record is dropped first, then the new one is queued at the
        tail.
    * - Change of ``J`` while a record is pending
-     - The beat carries d_J with ``J`` as it is at the grant.
+     - A ``CFG`` write that completes before the grant cycle sets the ``J``
+       of the beat. One that completes in the grant cycle or later does not.
    * - ``PRIO`` write and arbitration
      - The new priority applies from the cycle after the write completes.
    * - Credit overflow and a write-1-to-clear of its ``ERROR`` bit in one
@@ -659,8 +672,13 @@ Performance
      - One event per cycle, ``o_s_tready`` always high, with the limit on
        map calls below
    * - Delivery rate
-     - One beat per cycle over all cores, at most one beat every two cycles
-       for one core
+     - One beat per cycle over all cores. One core gets at most one beat
+       every two cycles, and exactly that while it has records waiting and
+       credit, ``i_m_tready`` is high, no other core requests and no job or
+       marker is applied to its records. For example, a core with 32
+       records waiting and no credit, given 32 credits by a ``CREDIT`` write
+       that completes in cycle C, has its first beat valid in cycle C + 3
+       and its 32nd in cycle C + 65.
 
 A map call made while a core drops or restages a record after every job can
 hold the job stream for 3 cycles (see Remapping). At the highest event rate
