@@ -80,6 +80,11 @@ model-test:
 	gcc -O2 -Wall -Wextra -Werror -o $(MODEL_TEST_DIR)/tio_model_test \
 	  dv/model/tio_model.c dv/model/tio_arb_model.c dv/model/tests/tio_model_test.c
 	$(MODEL_TEST_DIR)/tio_model_test
+	gcc -O2 -Wall -Wextra -Werror -o $(MODEL_TEST_DIR)/tio_model_stress \
+	  dv/model/tio_model.c dv/model/tio_arb_model.c dv/model/tests/tio_model_stress.c
+	set -e; for seed in 1 2 3 4 5 6 7 8; do $(MODEL_TEST_DIR)/tio_model_stress $$seed; done
+	set -e; for fault in 1 2 3 5; do $(MODEL_TEST_DIR)/tio_model_stress 1 $$fault; done
+	$(MODEL_TEST_DIR)/tio_model_stress 3 4
 	gcc -O2 -Wall -Wextra -Werror -o $(MODEL_TEST_DIR)/tio_obb_model_test \
 	  dv/obb/model/tio_obb_model.c dv/obb/model/tio_obb_model_book.c \
 	  dv/obb/model/tests/tio_obb_model_test.c

@@ -37,8 +37,9 @@ line on a mismatch.
      - Drives ``i_m_tready``, always high or high with a set probability in
        each cycle.
    * - monitor
-     - Model calls, a log of delivered beats and closing handshakes, and a
-       check that ``o_s_tready`` stays high where a test asks for it.
+     - Model calls, logs of accepted events, completed register writes,
+       grants, delivered beats and closing handshakes, and a check that
+       ``o_s_tready`` stays high where a test asks for it.
    * - watchdog
      - Ends the test with an ``ERROR`` line once the test's cycle limit is
        reached. This is how a hang shows up.
@@ -284,7 +285,8 @@ cases and, for most of them, a wrong variant that the model must report. The
 cases cover each opcode's row change and mask, a five-tap kernel worked by
 hand at ``J`` = 1 and 4, saturation at both ends, conflation, interest and
 threshold hits, the boundary rule and markers, drops, the cycle up to which
-``UNMAPPED`` counts, a split batch, kernel writes in flight, arbitration with
+``UNMAPPED`` counts, a split batch (also with an unmapped event right before
+the 65th slot), kernel writes in flight, arbitration with
 aging, credit overflow and an undelivered record. It builds and runs from the repository root::
 
    mkdir -p build
@@ -293,17 +295,16 @@ aging, credit overflow and an undelivered record. It builds and runs from the re
    build/tio_model_test
 
 ``dv/model/tests/tio_model_stress.c`` checks the free orderings. It emulates
-the specification cycle by cycle with jobs applied 8 to 24 cycles after their
-batch closes, random back-pressure, a starved core whose queue overflows,
-configuration and kernel writes and remaps during traffic, and feeds the model
-as the testbench would. Without a fault the model must report no error. With
-a fault argument (1 a wrong mask bit, 2 a wrong D, 3 a wrong grant, 4 drops
-from a queue of 8 and 5 records kept across a remap) it must report at least
-one::
-
-   gcc -O2 -Wall -Wextra -o build/tio_model_stress dv/model/tio_model.c \
-     dv/model/tio_arb_model.c dv/model/tests/tio_model_stress.c
-   build/tio_model_stress 1 && build/tio_model_stress 1 4
+the specification cycle by cycle, with jobs applied 8 to 24 cycles after their
+batch closes and a granted core staged again two cycles after its grant at the
+earliest, as the delivery rate allows. The traffic has random back-pressure, a
+starved core whose queue overflows, and configuration and kernel writes and
+remaps, and the emulator feeds the model as the testbench would. Without a
+fault the model must report no error. With a fault argument (1 a wrong mask
+bit, 2 a wrong D, 3 a wrong grant, 4 drops from a queue of 8 and 5 records
+kept across a remap) it must report at least one. ``make model-test`` runs it
+without a fault at seeds 1 to 8 and with each fault, the fourth at seed 3
+(about 45 s) and the others at seed 1.
 
 Test plan
 ---------
@@ -738,6 +739,57 @@ cases that release 1.0 left to a random start:
      - A resync record of the moved instrument after the reset, and the
        drain's credit assertion, which a marker valid left set by reset
        breaks.
+
+Exact cycles and split batches
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These tests place their stimulus in planned cycles and check cycles at the
+ports. The monitor logs the cycle of every accepted event, completed register
+write and grant, so each test also confirms that its stimulus landed where it
+was planned and fails when it did not.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 45 35
+
+   * - Test
+     - Stimulus
+     - Checks besides the model
+   * - ``core_rate``
+     - Core 0 alone is subscribed to 33 slots and has no credit. One-event
+       batches on all of them leave it a staged record and 32 queued ones,
+       and with the stream idle a ``CREDIT`` write of 32 completes in cycle
+       C. Then 32 more records are queued and 1,000 credits arrive under 400
+       two-event batches at full rate on the same slots.
+     - Beat k (k = 0 to 31) valid in cycle C + 3 + 2k exactly, in queue
+       order with ``RESYNC``, and no further beat. Under the stream, no two
+       beats of core 0 in consecutive cycles, and the credit balance.
+   * - ``cfg_at_grant``
+     - Kernel weights and books make d_0 to d_4 distinct, and each ``CFG``
+       write moves core 0's ``J`` on by two. The write is swept from 0 to 20
+       cycles after the closing handshake of a one-event batch for the idle
+       core, and from 4 cycles before to 10 cycles after ``i_m_tready`` rises
+       under a full output buffer with a fifth record staged.
+     - ``D`` of every beat is d_J with the ``J`` of the last ``CFG`` write
+       completed before the grant cycle seen on ``o_arb_grant``. In each
+       variant the write must land in the grant cycle and in the cycle
+       before it at least once, and the test prints ``CFG_AT_GRANT`` with
+       both counts. Exactly four grants while ``i_m_tready`` is low.
+   * - ``split_seq``
+     - 129 slots, each subscribed by one core. A 65-slot batch with an
+       unmapped event right before the 65th slot, one in which the last
+       mapped event touches an early slot again before three unmapped events
+       and a closing 65th slot, and a 129-slot batch with two splits behind
+       unmapped events and an unmapped closing event.
+     - One beat per job at its core, with the sequence number that the test
+       works out from the split rule, ``SPLITS`` and ``UNMAPPED``.
+   * - ``split_write``
+     - Core 3 is subscribed to 16 of the first 64 slots and to the 65th. Its
+       ``INTEREST`` write completes in the handshake cycle of the event that
+       touches the 65th slot, once from zero to all ones and once back.
+     - The write and the handshake in the same cycle, then 17 beats with the
+       split rule's sequence numbers after the first write and none after
+       the second.
 
 Unit testbenches
 ----------------

@@ -922,8 +922,11 @@ void tio_model_event(uint64_t cycle, uint32_t w3, uint32_t w2, uint32_t w1, uint
       m.touched[m.touched_count++] = (uint16_t)slot;
     }
     apply_event(slot, opcode, side, level, qty);
+
+    // A split-off batch takes the seq of the last mapped event before the
+    // 65th slot, so an unmapped event in between must not move it
+    m.last_event_seq = seq;
   }
-  m.last_event_seq = seq;
 
   if (last & 1u) {
     close_batch(seq, cycle);

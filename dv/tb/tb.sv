@@ -93,6 +93,7 @@ module tb;
       tio_model_event(cycle, event_axis.tdata[127:96], event_axis.tdata[95:64],
                       event_axis.tdata[63:32], event_axis.tdata[31:0], 32'(event_axis.tlast));
       event_count++;
+      accept_log.push_back('{cycle: cycle, seq: longint'(event_axis.tdata[EV_SEQ_LSB+:SEQ_W])});
       if (event_axis.tlast) begin
         closing_cycles.push_back(cycle);
       end
@@ -108,6 +109,9 @@ module tb;
         apb_kind |= PARTIAL_STROBE;
       end
       tio_model_apb(cycle, apb_kind, 32'(apb.paddr), apb.pwdata, apb.prdata, 32'(apb.pslverr));
+      if (apb.pwrite && apb.pslverr !== 1'b1) begin
+        write_log.push_back('{cycle: cycle, addr: apb.paddr, data: apb.pwdata});
+      end
     end
 
     if (beat_axis.tvalid === 1'b1 && beat_axis.tready === 1'b1) begin
@@ -122,6 +126,11 @@ module tb;
 
     if (rst_n === 1'b1) begin
       tio_model_arb(cycle, 32'(arb_staged), 32'(arb_credit), 32'(arb_grant), 32'(arb_room));
+      for (int unsigned core = 0; core < NUM_CORES; core++) begin
+        if (arb_grant[core] === 1'b1) begin
+          grant_log.push_back('{cycle: cycle, core: core});
+        end
+      end
       if (!out_of_reset) begin
         release_cycle = cycle;
       end

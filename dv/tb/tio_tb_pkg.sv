@@ -26,6 +26,28 @@ package tio_tb_pkg;
   bit              traffic_started;
   int unsigned     checks_before_traffic;
 
+  // Port log for the cycle-exact tests: accepted events, completed register
+  // writes without PSLVERR, and grants
+  typedef struct {
+    longint unsigned cycle;
+    longint unsigned seq;
+  } accept_t;
+
+  typedef struct {
+    longint unsigned       cycle;
+    logic [APB_ADDR_W-1:0] addr;
+    logic [APB_DATA_W-1:0] data;
+  } write_t;
+
+  typedef struct {
+    longint unsigned cycle;
+    int unsigned     core;
+  } grant_t;
+
+  accept_t         accept_log[$];
+  write_t          write_log[$];
+  grant_t          grant_log[$];
+
   function automatic void fail(input string message);
     sv_errors++;
     $display("ERROR %s (cycle %0d)", message, cycle_count);

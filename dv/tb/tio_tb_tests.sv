@@ -1260,6 +1260,7 @@ package tio_tb_test_pkg;
   `include "tio_tb_tests_traffic.svh"
   `include "tio_tb_tests_timing.svh"
   `include "tio_tb_tests_waits.svh"
+  `include "tio_tb_tests_exact.svh"
 
   function automatic test_base create_test(input string name);
     test_smoke            smoke;
@@ -1446,6 +1447,22 @@ package tio_tb_test_pkg;
       "marker_drops": begin
         test_marker_drops marker_drops = new();
         return marker_drops;
+      end
+      "core_rate": begin
+        test_core_rate core_rate = new();
+        return core_rate;
+      end
+      "cfg_at_grant": begin
+        test_cfg_at_grant cfg_at_grant = new();
+        return cfg_at_grant;
+      end
+      "split_seq": begin
+        test_split_seq split_seq = new();
+        return split_seq;
+      end
+      "split_write": begin
+        test_split_write split_write = new();
+        return split_write;
       end
       default: return null;
     endcase

@@ -2,7 +2,7 @@
 
   // INTEREST, CFG and THRESHOLD of every core rewritten while jobs run. The
   // model takes the matching rule with every value that a register held while
-  // the job was in flight, which is from the cycle before its batch closed
+  // the job was in flight, which is from the cycle in which its batch closed
   // until a beat shows it or a later job of its slot applied, and at most
   // 1,024 cycles. Jobs of every other batch have one value only.
   class test_regs_traffic extends test_system;

@@ -224,8 +224,8 @@ static void emulate_event(unsigned instr, unsigned opcode, unsigned side, unsign
       changed = (0xFFFFu << level) & 0xFFFF;
     }
     b.mask[slot] |= changed << (16 * side);
+    b.prev_seq = seq;
   }
-  b.prev_seq = seq;
   if (last) {
     close_batch(seq);
     b.batch_open = 0;
@@ -680,9 +680,10 @@ static void clock_edge(int quiet, unsigned ready_percent)
     b.job_count--;
   }
 
-  // Staging for the next cycle
+  // Staging for the next cycle. A core granted in this cycle restages one
+  // cycle later, which keeps it to one grant every two cycles.
   for (unsigned core = 0; core < CORES; core++) {
-    if (b.staged[core] < 0 && b.queue_count[core] > 0) {
+    if (b.staged[core] < 0 && b.queue_count[core] > 0 && (int)core != granted) {
       b.staged[core] = b.queue[core][0];
       memmove(&b.queue[core][0], &b.queue[core][1], (b.queue_count[core] - 1) * sizeof(int));
       b.queue_count[core]--;

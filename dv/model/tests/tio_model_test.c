@@ -617,6 +617,52 @@ static void split(void)
   expect("65th slot splits the batch with the earlier seq", 0);
 }
 
+// Sixty-four slots, an unmapped event, then the 65th slot. The split-off
+// batch keeps the seq of the last mapped event, and a beat with the
+// unmapped event's seq is refused.
+static void split_after_unmapped(void)
+{
+  uint64_t last_mapped = 0;
+  uint64_t unmapped;
+  uint64_t number;
+
+  start();
+  begin("split after an unmapped event", 0);
+  kernel(0, 1, 0, 0, 0, 0);
+  for (unsigned slot = 0; slot < 65; slot++) {
+    map_instr(1000 + slot, slot, 0);
+  }
+  subscribe(2, 0, ALL, 0, 0, 0);
+  subscribe(2, 64, ALL, 0, 0, 0);
+  write_reg(CORE(2, CREDIT), 10, 0);
+  event(1000, UPDATE, BID, 0, 1, 0);
+  number = event(1064, UPDATE, BID, 0, 2, 1);
+  deliver(2, ALL, 1, number, 1000, 0, 1);
+  deliver(2, ALL, 2, number, 1064, 0, 1);
+
+  for (unsigned slot = 0; slot < 64; slot++) {
+    last_mapped = event(1000 + slot, UPDATE, ASK, 1, 3, 0);
+  }
+  event(2000, UPDATE, BID, 0, 9, 0);
+  number = event(1064, UPDATE, ASK, 1, 3, 1);
+  idle(3);
+  read_reg(UNMAPPED, 1, 0);
+  read_reg(SPLITS, 1, 0);
+  deliver(2, 0x00020000u, 1, last_mapped, 1000, 0, 0);
+  deliver(2, 0x00020000u, 2, number, 1064, 0, 0);
+  expect("split-off batch carries the last mapped seq", 0);
+
+  begin("split seq taken from the unmapped event", 1);
+  for (unsigned slot = 0; slot < 64; slot++) {
+    event(1000 + slot, UPDATE, ASK, 1, 3, 0);
+  }
+  unmapped = event(2000, UPDATE, BID, 0, 9, 0);
+  event(1064, UPDATE, ASK, 1, 3, 1);
+  idle(3);
+  deliver(2, 0x00020000u, 1, unmapped, 1000, 0, 0);
+  expect("beat with the unmapped event's seq", 1);
+}
+
 static void kcmd_in_flight(void)
 {
   uint64_t number;
@@ -724,6 +770,7 @@ int main(void)
   drops();
   counter_timing();
   split();
+  split_after_unmapped();
   kcmd_in_flight();
   arbiter();
   owed();
