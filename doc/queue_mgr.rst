@@ -430,10 +430,14 @@ The unit testbench (``dv/unit/queue_mgr``) drives all eight cores and checks
 every record against its own model of the per-core record rules, which keeps
 a queue of places per core, live or discarded. The model learns when a core
 stages from the rise of ``o_staged``, because staging time is the design's
-choice, and checks everything else: masks, flags, instrument, seq and d_J of
-every beat, the staged flags, the counters, ``SUB`` reads, the three-cycle
-bound on ``SUB`` accesses and a bound of 200 cycles on how long a core may
-hold records without staging one. It also checks that no changed level is
+choice. The one staging it cannot see is taken in a job's commit cycle and
+discarded by a marker in the next cycle. The job still finds the head's place
+free, so when the marker right after a commit names the head of a core with
+nothing staged, the model stages that head ahead of the job and lets the
+marker clear it. It checks everything else: masks, flags, instrument, seq
+and d_J of every beat, the staged flags, the counters, ``SUB`` reads, the
+three-cycle bound on ``SUB`` accesses and a bound of 200 cycles on how long a
+core may hold records without staging one. It also checks that no changed level is
 lost without resync and that seq increases per core and instrument. Its
 marker driver keeps two credits, sends a marker only with a credit and
 counts ``o_mark_free`` pulses, and at the end every credit must be back.
@@ -472,6 +476,10 @@ test fails if one was not.
      - two markers applied through gaps while the 40 jobs go on
    * - Jobs on the head slot at full rate, core held and then granted
      - jobs stage their head record, no core waits 200 cycles
+   * - Full queue, a new job, a grant and an enter marker on the head slot,
+       swept over 4 grant and 6 marker cycles around the job
+     - ``DROPS`` exact at every point, no drop with the grant in the commit
+       cycle and the marker right after the job
    * - Markers whenever a credit is free, all cores restaging
      - markers in consecutive cycles, bank never overflows (assertion)
    * - Reset with every queue full and every core staged

@@ -16,6 +16,7 @@ module tb_queue_mgr;
   localparam int unsigned HOLD_JOBS = 40;
   localparam int unsigned HEAD_JOBS = 300;
   localparam int unsigned FIRST_INSTR = 100;
+  localparam int DISCARD_SLOT = 8;
 
   // Grant modes of the stand-in arbiter
   localparam int unsigned MODE_FAST = 0;
@@ -162,6 +163,8 @@ module tb_queue_mgr;
   int unsigned                       cov_job_stage;
   int unsigned                       cov_mark_gap;
   int unsigned                       cov_head_stream;
+  int unsigned                       cov_stage_discard;
+  int unsigned                       cov_stage_discard_spec;
 
   tio_queue_mgr dut (
     .i_clk           (clk),
@@ -453,8 +456,33 @@ module tb_queue_mgr;
     end
   endfunction
 
+  // A staging taken in a job's commit cycle is hidden when the marker of the
+  // next cycle discards it before o_staged rises. The job still found the
+  // head's place free, so the model takes the head for staging here and lets
+  // that marker clear it. A job on the head slot pops the head itself.
+  function automatic bit hidden_stage(input int c, input int k);
+    int h;
+    int h1;
+    int h2;
+    int head;
+    h = k % HIST;
+    h1 = (k + 1) % HIST;
+    h2 = (k + 2) % HIST;
+    if (!job_at[h].valid || !mark_at_valid[h1] || staged_slot_m[c] >= 0 || places[c].size() == 0
+        || staged_at[h1][c] || staged_at[h2][c]) begin
+      return 0;
+    end
+    head = places[c][0].slot;
+    if (job_at[h].slot == head) begin
+      return 0;
+    end
+    return (mark_at[h1].enter_valid && int'(mark_at[h1].enter_slot) == head)
+        || (mark_at[h1].leave_valid && int'(mark_at[h1].leave_slot) == head);
+  endfunction
+
   // One cycle of the model, once the staged flags two cycles later are known.
-  // Order within a cycle: grant, marker, staging, job.
+  // Order within a cycle: grant, marker, staging, job. A marker of the next
+  // cycle comes after this cycle's job.
   function automatic void model_cycle(input int k);
     int h;
     int h1;
@@ -501,6 +529,10 @@ module tb_queue_mgr;
         end else begin
           expect_direct[c] = 1;
         end
+      end else if (hidden_stage(c, k)) begin
+        model_stage(c);
+        popped[c] = 1;
+        cov_stage_discard++;
       end
     end
 
@@ -1196,6 +1228,67 @@ module tb_queue_mgr;
     drain();
   endtask
 
+  // Core 0 held with a full queue, then a job that needs a place, a grant and
+  // an enter marker on the head slot. Offsets are input cycles from the job,
+  // so a marker at offset 1 follows the job and one at offset 0 comes before
+  // it. DROPS must match the model at every point.
+  task automatic case_stage_discard(input int grant_offset, input int mark_offset);
+    longint unsigned drops_before;
+    int unsigned hidden_before;
+    grant_mode[0] = MODE_HELD;
+    for (int s = DISCARD_SLOT; s < DISCARD_SLOT + 33; s++) begin
+      send_job(s, 32'h1, 8'h01);
+    end
+    idle(6);
+    wait_credit();
+    drops_before  = drops_m[0];
+    hidden_before = cov_stage_discard;
+    for (int t = -1; t < 8; t++) begin
+      if (t == 0) begin
+        set_job(DISCARD_SLOT + 33, 32'h2, 8'h01);
+      end
+      if (t == grant_offset) begin
+        grant_valid = 1'b1;
+        grant_core  = 0;
+      end
+      if (t == mark_offset) begin
+        set_mark(DISCARD_SLOT + 1, -1);
+      end
+      step();
+    end
+    idle(4);
+    check_counters();
+
+    // The grant in the job's commit cycle and the marker right after the job
+    if (grant_offset == 1 && mark_offset == 1) begin
+      if (drops_m[0] != drops_before || cov_stage_discard == hidden_before) begin
+        error("model dropped or took no staging for a marker after a job in the grant cycle");
+      end else begin
+        cov_stage_discard_spec++;
+      end
+    end
+    grant_mode[0] = MODE_FAST;
+    drain();
+  endtask
+
+  // The instrument counter steps on a line of its own, because Verilator
+  // 5.052 stops with an internal error on next_instr++ in this task
+  task automatic case_stage_discard_sweep();
+    for (int s = DISCARD_SLOT; s < DISCARD_SLOT + 34; s++) begin
+      slot_instr[s]  = next_instr;
+      slot_mapped[s] = 1;
+      next_instr++;
+      sub_access(1'b1, s, 8'h01);
+    end
+    sub_wait();
+    for (int grant = -1; grant < 3; grant++) begin
+      for (int marker = -1; marker < 5; marker++) begin
+        case_stage_discard(grant, marker);
+      end
+    end
+    check_counters();
+  endtask
+
   // Reset while every core has a staged record and a full queue
   task automatic case_reset_all_full();
     bit full;
@@ -1383,6 +1476,7 @@ module tb_queue_mgr;
     case_drop_then_victim();
     case_marker_behind_drops();
     case_head_stream();
+    case_stage_discard_sweep();
     drain();
     case_reset_all_full();
     drain();
@@ -1408,13 +1502,16 @@ module tb_queue_mgr;
              cov_reset_all_full, mark_sent, mark_freed);
     $display("head records staged by their job %0d, head stream %0d, marker gaps %0d",
              cov_job_stage, cov_head_stream, cov_mark_gap);
+    $display("stagings discarded after their job %0d, in the grant cycle %0d", cov_stage_discard,
+             cov_stage_discard_spec);
 
     if (cov_grant_job_same == 0 || cov_conflate_staged == 0 || cov_drop == 0
         || cov_mark_job_same == 0 || cov_dead_place_drop == 0 || cov_dead_pop == 0
         || cov_hidden_delivered == 0 || cov_sub_under_drops < 50 || cov_mark_override == 0
         || cov_latency[0] == 0 || cov_latency[1] == 0 || cov_reset_full == 0
         || cov_sub_in_sweep == 0 || cov_drop_bypass == 0 || cov_mark_back_to_back == 0
-        || cov_mark_behind_drops == 0 || cov_reset_all_full == 0 || cov_head_stream == 0) begin
+        || cov_mark_behind_drops == 0 || cov_reset_all_full == 0 || cov_head_stream == 0
+        || cov_stage_discard_spec == 0) begin
       error("a directed case did not reach its cycle");
     end
     if (mark_freed != mark_sent) begin
