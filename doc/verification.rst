@@ -227,7 +227,10 @@ bound counts the drops and conflations that the delivered beats prove and
 whose grant came before the setup cycle. The upper bound counts the records
 that could have been dropped and the jobs that met a possibly pending record,
 among the jobs whose batch closed at least two cycles before the setup
-cycle. A configuration or kernel write while jobs may be in
+cycle. A place left by a record that a marker discarded counts towards the
+32 until no record that may have been pending before the marker is still
+pending, which is the earliest the model can know that the place has reached
+the head. A configuration or kernel write while jobs may be in
 flight makes the upper bound unknown for the affected cores until the next
 reset, and only the lower bound is checked from then on.
 

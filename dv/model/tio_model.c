@@ -107,6 +107,7 @@ typedef struct {
   uint8_t maybe_pending;
   uint8_t maybe_dropped;
   int64_t first_must;
+  uint32_t pending_since;
 } record_t;
 
 typedef struct {
@@ -204,6 +205,11 @@ static struct {
   index_list_t drop_marks[TIO_NUM_CORES];
   int64_t frontier;
   size_t applied_upto;
+
+  // Queue places left by discarded records, the newest QUEUE_DEPTH per core
+  uint32_t dead_places[TIO_NUM_CORES][QUEUE_DEPTH];
+  unsigned dead_head[TIO_NUM_CORES];
+  unsigned dead_count[TIO_NUM_CORES];
 
   // Counter bounds
   tally_t drops_low[TIO_NUM_CORES];
@@ -525,6 +531,43 @@ static void flag_possible_drop(unsigned core)
   }
 }
 
+// A marker that discards a record leaves its queue place, which counts
+// towards the depth until it reaches the head. Only records that may have
+// been pending before the marker can be ahead of it, so the place is kept
+// until none of them may still be pending. More than QUEUE_DEPTH places
+// need not be kept, as that many make every new record a possible drop.
+static void add_dead_place(unsigned core, uint32_t marker)
+{
+  unsigned tail = (m.dead_head[core] + m.dead_count[core]) % QUEUE_DEPTH;
+
+  m.dead_places[core][tail] = marker;
+  if (m.dead_count[core] == QUEUE_DEPTH) {
+    m.dead_head[core] = (m.dead_head[core] + 1) % QUEUE_DEPTH;
+  } else {
+    m.dead_count[core]++;
+  }
+}
+
+static unsigned queue_places(unsigned core)
+{
+  uint32_t oldest = UINT32_MAX;
+
+  if (m.dead_count[core] == 0 || m.maybe_pending_count[core] + m.dead_count[core] < QUEUE_DEPTH) {
+    return m.maybe_pending_count[core] + m.dead_count[core];
+  }
+  for (unsigned slot = 0; slot < NUM_SLOTS; slot++) {
+    const record_t *record = &m.records[core][slot];
+    if (record->maybe_pending && record->pending_since < oldest) {
+      oldest = record->pending_since;
+    }
+  }
+  while (m.dead_count[core] > 0 && m.dead_places[core][m.dead_head[core]] < oldest) {
+    m.dead_head[core] = (m.dead_head[core] + 1) % QUEUE_DEPTH;
+    m.dead_count[core]--;
+  }
+  return m.maybe_pending_count[core] + m.dead_count[core];
+}
+
 static void mark_possible_drop(unsigned core, uint32_t global)
 {
   list_push(&m.drop_marks[core], global);
@@ -553,13 +596,14 @@ static void summary_job(unsigned core, record_t *record, const item_t *job, uint
     // A record that may have been dropped may also be queued again here,
     // which can drop another one.
     if (live && record->maybe_dropped && eligibility.may_sub &&
-        m.maybe_pending_count[core] >= QUEUE_DEPTH) {
+        queue_places(core) >= QUEUE_DEPTH) {
       mark_possible_drop(core, (uint32_t)(job - m.items));
     }
   } else if (eligibility.may) {
-    if (live && m.maybe_pending_count[core] >= QUEUE_DEPTH) {
+    if (live && queue_places(core) >= QUEUE_DEPTH) {
       mark_possible_drop(core, (uint32_t)(job - m.items));
     }
+    record->pending_since = (uint32_t)(job - m.items);
     set_maybe_pending(core, record, 1);
   }
   if (eligibility.must && record->first_must < 0) {
@@ -673,6 +717,9 @@ static void add_marker(unsigned kind, unsigned slot, uint64_t cycle)
   item_t *marker = new_item(kind, slot, cycle);
 
   for (unsigned core = 0; core < TIO_NUM_CORES; core++) {
+    if (m.records[core][slot].maybe_pending) {
+      add_dead_place(core, (uint32_t)(marker - m.items));
+    }
     summary_marker(core, &m.records[core][slot], marker);
   }
 }
@@ -689,7 +736,7 @@ static void add_job(unsigned slot, uint64_t seq, uint64_t cycle)
   m.have_job = 1;
   m.last_job_cycle = cycle;
   for (unsigned core = 0; core < TIO_NUM_CORES; core++) {
-    if (m.maybe_pending_count[core] >= QUEUE_DEPTH) {
+    if (queue_places(core) >= QUEUE_DEPTH) {
       job->crowded |= (uint8_t)(1u << core);
     }
   }

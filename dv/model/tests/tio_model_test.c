@@ -559,6 +559,55 @@ static void drops(void)
   expect("DROPS above the number of possible drops", 1);
 }
 
+// Two records unmapped in the middle of a full queue keep their places, so
+// the 33rd new record drops the oldest one
+static void discarded_places(void)
+{
+  uint64_t first = 0;
+  uint64_t second = 0;
+
+  start();
+  begin("discarded places", 0);
+  kernel(0, 0, 0, 0, 0, 0);
+  for (unsigned slot = 0; slot < 34; slot++) {
+    map_instr(200 + slot, slot, 0);
+    write_reg(SUB(slot), 1, 0);
+  }
+  write_reg(CORE(0, INTEREST), ALL, 0);
+
+  // Slot 0 staged and 1 to 30 queued, then 10 and 20 discarded
+  for (unsigned slot = 0; slot < 31; slot++) {
+    first = event(200 + slot, UPDATE, BID, 0, 1, slot == 30);
+  }
+  idle(JOB_WAIT);
+  unmap_instr(210);
+  unmap_instr(220);
+
+  // 31 and 32 take the last two places and 33 drops slot 1
+  for (unsigned slot = 31; slot < 34; slot++) {
+    second = event(200 + slot, UPDATE, BID, 0, 1, slot == 33);
+  }
+  idle(JOB_WAIT);
+  read_reg(CORE(0, DROPS), 1, 0);
+  write_reg(CORE(0, CREDIT), 40, 0);
+  for (unsigned slot = 0; slot < 31; slot++) {
+    if (slot != 1 && slot != 10 && slot != 20) {
+      deliver(0, ALL, 0, first, 200 + slot, 0, 1);
+    }
+  }
+  for (unsigned slot = 31; slot < 34; slot++) {
+    deliver(0, ALL, 0, second, 200 + slot, 0, 1);
+  }
+  read_reg(CORE(0, DROPS), 1, 0);
+  idle(JOB_WAIT);
+  tio_model_final(now, 1);
+  expect("drop past two discarded places, neither delivered", 0);
+
+  begin("discarded places bound", 1);
+  read_reg(CORE(0, DROPS), 3, 0);
+  expect("DROPS above the records and places that the queue can hold", 1);
+}
+
 // An unmapped event accepted in cycle t counts in t + 2, so a read set up in
 // t + 2 leaves it out and one set up in t + 3 has it.
 static void counter_timing(void)
@@ -768,6 +817,7 @@ int main(void)
   conflation_and_threshold();
   remap();
   drops();
+  discarded_places();
   counter_timing();
   split();
   split_after_unmapped();
