@@ -81,8 +81,9 @@ corruption, no hang and no wait without a bound.
 - Per-core interest masks, output select and threshold, subscription bitmaps.
 - Eight conflating queues of 32 records plus one staged record, with
   drop-oldest and resync. A pending record of a core without a staged
-  record is staged within four cycles, and a remap marker is applied within
-  42 cycles, whatever the job stream does. The queues of pending slots are
+  record is staged within four cycles, plus three for each discarded place
+  ahead of it, and a remap marker is applied within 42 cycles, whatever the
+  job stream does. The queues of pending slots are
   kept in register-file memories, and a dropped record's state is written as
   resync at once.
 - Four strict priorities with round robin and aging, 16-bit credits, and a
@@ -114,6 +115,7 @@ RTL (commit 2cafb2c).
 | Event rate in a 100,000-event run within the rate bound, with remaps, unmapped batches and credit writes | `o_s_tready` high every cycle | 100,061 events in 100,061 cycles, no stall | `make test` (`throughput`) |
 | Staging of a pending record behind a job stream on its head slot | within the bound of the specification (4 cycles) | `head_stream`: 366 beats, widest spacing 3 cycles | `make test` |
 | Remap markers behind a core that drops on every job | applied within 42 cycles | `marker_drops`: 64 map calls, `o_s_tready` high | `make test` |
+| Delivery rate of one core with records waiting and credit | one beat every two cycles, never more | 32 beats in cycles C + 3 to C + 65 after a `CREDIT` write completing in cycle C, none in consecutive cycles under a full-rate stream | `make test` (`core_rate`) |
 | Line and branch coverage of the top-level tests | at least 90 % each | 98.8 % of lines, 99.1 % of branches | `make coverage` |
 | Required cover points | every one hit | 37 of 37 | `make coverage` |
 | Planted faults (deliberate test bugs) | 30, at most two waived | 31 rows: 29 killed, 1 proved equivalent, 1 waived | `make mutants` |
@@ -128,6 +130,8 @@ RTL (commit 2cafb2c).
 | Kernel proof at reduced widths only | `make formal` proves the factorized kernel equal to the direct form at 1-bit levels, 1-bit weights and 3-bit saturation, and the Booth multiplier alone at 8 x 6 bits. Wider kernel proofs ran past 15 minutes without an answer. Full-width correctness rests on the unit test (122,000 outputs checked) and the top-level tests. |
 | Queue manager proof is partly bounded | `make formal` proves by induction that a slot is never pending twice in one core, that resync comes with an all-ones mask and that a granted record carries its slot's latest seq, at two cores and four slots with queues of two and four places. The kept levels, live places, marker discards, seq order, staging progress, the head staging bound of four cycles and the marker bound are checked from reset to 40 cycles (queue of two) and 32 cycles (queue of four), and progress with every staged core granted to 64 cycles. The marker bound is proved with markers asking for a gap after 2 cycles instead of 16, so that a whole wait fits the depth. Grant progress is the egress's and is not proved. |
 | Waived planted fault M030 | The descriptor count reset to all ones only moves the point at which an overloaded stream stalls (146 instead of 149 open batches), which the specification leaves free. |
+| Drop counts are bounded, not exact, at the top level | The reference model checks `DROPS` against a lower and an upper bound, because it cannot see when the block stages a record. A record taken for staging and discarded by a marker behind the job of that cycle, which is then not dropped, is checked exactly only in the queue manager's unit test (`case_stage_discard_sweep` in `qm_unit`). |
+| Reference model keeps eight `J` values per core | A beat's D is checked against the `J` of the last `CFG` write completed before its grant, from a history of eight writes per core. More than eight `CFG` writes to one core between a grant and its beat make the model report a wrong D although the block is right. No test of the list meets this, since all of them pass. |
 
 ### Layout
 
