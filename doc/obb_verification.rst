@@ -787,8 +787,8 @@ trigger's exclusions:
      - Simulation models of the memory macros. The macros are placed as hard
        macros, and the models are not synthesized
 
-The figures below were taken with ``make coverage`` on the working tree of
-this change.
+The figures below were taken with ``make coverage`` on commit 47b183b, with
+the packages measured.
 
 .. list-table::
    :header-rows: 1
