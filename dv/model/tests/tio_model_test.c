@@ -634,13 +634,14 @@ static void counter_timing(void)
   expect("UNMAPPED one cycle early and one cycle late", 2);
 }
 
-static void split(void)
+// Slots 0 to 64 mapped, core 2 on slots 0 and 64 with credit, and a first
+// batch on both delivered with resync
+static void split_start(const char *name)
 {
-  uint64_t before_split = 0;
   uint64_t number;
 
   start();
-  begin("split", 0);
+  begin(name, 0);
   kernel(0, 1, 0, 0, 0, 0);
   for (unsigned slot = 0; slot < 65; slot++) {
     map_instr(1000 + slot, slot, 0);
@@ -652,6 +653,14 @@ static void split(void)
   number = event(1064, UPDATE, BID, 0, 2, 1);
   deliver(2, ALL, 1, number, 1000, 0, 1);
   deliver(2, ALL, 2, number, 1064, 0, 1);
+}
+
+static void split(void)
+{
+  uint64_t before_split = 0;
+  uint64_t number;
+
+  split_start("split");
 
   for (unsigned slot = 0; slot < 65; slot++) {
     if (slot == 63) {
@@ -675,19 +684,7 @@ static void split_after_unmapped(void)
   uint64_t unmapped;
   uint64_t number;
 
-  start();
-  begin("split after an unmapped event", 0);
-  kernel(0, 1, 0, 0, 0, 0);
-  for (unsigned slot = 0; slot < 65; slot++) {
-    map_instr(1000 + slot, slot, 0);
-  }
-  subscribe(2, 0, ALL, 0, 0, 0);
-  subscribe(2, 64, ALL, 0, 0, 0);
-  write_reg(CORE(2, CREDIT), 10, 0);
-  event(1000, UPDATE, BID, 0, 1, 0);
-  number = event(1064, UPDATE, BID, 0, 2, 1);
-  deliver(2, ALL, 1, number, 1000, 0, 1);
-  deliver(2, ALL, 2, number, 1064, 0, 1);
+  split_start("split after an unmapped event");
 
   for (unsigned slot = 0; slot < 64; slot++) {
     last_mapped = event(1000 + slot, UPDATE, ASK, 1, 3, 0);
