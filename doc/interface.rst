@@ -675,10 +675,10 @@ Performance
      - One beat per cycle over all cores. One core gets at most one beat
        every two cycles, and exactly that while it has records waiting and
        credit, ``i_m_tready`` is high, no other core requests and no job or
-       marker is applied to its records. For example, a core with 32
-       records waiting and no credit, given 32 credits by a ``CREDIT`` write
-       that completes in cycle C, has its first beat valid in cycle C + 3
-       and its 32nd in cycle C + 65.
+       marker is applied to its records. For example, a core with a
+       staged record, a full queue and no credit, given 32 credits by a
+       ``CREDIT`` write that completes in cycle C, has its first beat valid
+       in cycle C + 3 and its 32nd in cycle C + 65.
 
 A map call made while a core drops or restages a record after every job can
 hold the job stream for 3 cycles (see Remapping). At the highest event rate
