@@ -407,17 +407,17 @@ Which tool runs each step, and the versions used, are in `tools/README.rst`.
 
 Continuous integration (`.ci/run`) runs the six stages in a fresh clone and
 prints the wall time of each. On an 8-core machine of the reference kind, a
-run on a clean clone of this release (commit bb8a196, every stage passing,
-21 minutes in all) took:
+run on a clean clone of commit 4c1b69f (every stage passing, 219 test runs,
+14 minutes in all) took:
 
 | Stage | Wall time | Aim |
 |---|---|---|
-| `make lint` | 7 s | lint, elaboration and tests within 10 minutes |
+| `make lint` | 8 s | lint, elaboration and tests within 10 minutes |
 | `make elab` | under 1 s | |
-| `make test` | 473 s | |
-| `make coverage` | 190 s | coverage, proofs and planted faults within 30 minutes |
-| `make formal` | 269 s | |
-| `make mutants` | 334 s | |
+| `make test` | 361 s | |
+| `make coverage` | 127 s | coverage, proofs and planted faults within 30 minutes |
+| `make formal` | 154 s | |
+| `make mutants` | 194 s | |
 
 On a machine with fewer cores `make test`, `make formal` and `make mutants`
 take longer, since they run their jobs side by side on `NPROC` cores.
