@@ -4,8 +4,8 @@ Order table
 The order table (``tio_obb_orders``) keeps every live order of the builder
 and turns each slot from the ingress into one level operation for the level
 book. It sits in two banks of ``BUCKETS`` buckets with eight ways each, so a
-slot reads exactly two buckets, compares sixteen tags at once and writes the
-changed buckets back three cycles later. A CLEAR does not touch the buckets
+slot reads exactly two buckets, compares sixteen tags at once and writes back
+what changed three cycles later. A CLEAR does not touch the buckets
 at all. It steps the instrument's epoch, which makes every order of the old
 epoch dead at once, and a background sweep frees the dead ways afterwards.
 The message rules themselves are in the Tioga-OBB interface specification,
@@ -23,8 +23,9 @@ The unit is split into three modules:
      - bucket fold, slot pipeline, decision, epoch table, sweep data path,
        order window
    * - ``tio_obb_bank``
-     - one bucket bank: its three memories, their tile ports and the
-       forwarding of the writes of the current cycle into a read
+     - one bucket bank: its valid, key and payload memories, their tile
+       ports, the forwarding of the writes of the current cycle into a read,
+       and the sweep's read words until the sweep judges them
    * - ``tio_obb_clear_list``
      - the clear list, ``o_clear_ok``, the sweep position and
        ``o_sweep_req``
@@ -67,31 +68,32 @@ W is log2(``BUCKETS``), 12 at the default size. The tag grows to 56 bits at
 ``BUCKETS`` = 256, so a bucket is then 1,088 bits.
 
 A bank does not keep the bucket as one word. The sweep only needs to know
-which ways are valid and whose they are, so each bank splits the bucket over
-three memories:
+which ways are valid and whose they are, and a slot changes the payload of
+one way at most, so each bank splits the bucket over ten memories:
 
 .. list-table::
    :header-rows: 1
 
    * - Memory
      - Per way
-     - Bits per bucket (default size)
+     - Bits (default size)
      - Used by
    * - valid
      - ``valid``
-     - 8
+     - 8 per bucket
      - slots and the sweep
    * - keys
      - ``instr``, ``epoch``
-     - 112
+     - 112 per bucket
      - slots and the sweep
-   * - payload
+   * - payload, one memory per way
      - ``tag``, ``side``, ``price``, ``qty``
-     - 936
+     - 117 per way
      - slots only
 
-Inside the unit the three parts are joined again into ``bucket_t``, so the
-decision logic sees whole ways.
+The valid bits and the keys are read and written as whole bucket words. Each
+way's payload memory has its own enable, so a slot reads all eight payloads of
+its bucket but writes only the one way whose payload changed.
 
 Hash
 ----
@@ -127,13 +129,15 @@ Slot pipeline
    * - S+1
      - Take the words with forwarding, compare 16 tags and 16 instruments,
        judge every way live or dead against the clear list, pick the
-       instrument's epoch from its word
+       instrument's epoch from its word, count live ways, choose the found
+       way and the way for an ADD, and keep the found way's fields
    * - S+2
-     - Count live ways, pick the way, build the new buckets and the level
-       operation, update the clear list for a CLEAR
+     - Build the level operation, the new valid and key words of each bank
+       and one payload word, update the clear list for a CLEAR
    * - S+3
-     - Write the changed buckets and the epoch word, ``o_op_valid``,
-       ``o_count``, ``o_order_done``
+     - Write the valid and key words where something changed, the payload
+       word into one way, and the epoch word, ``o_op_valid``, ``o_count``,
+       ``o_order_done``
 
 Every slot gives exactly one operation at S+3, including MAINT and CLOSE.
 MOVE, CLEAR, PUBLISH and CLOSE slots do not read the banks. A MOVE takes
@@ -154,13 +158,56 @@ stale way of the instrument from being found if the list were ever wrong.
   eight live ways it is FULL.
 
 Every bucket that a message slot writes back also has its dead ways cleared.
-A bucket is written only when something changed, either the slot's own way
-or a dead way that was freed. Counter pulses leave on ``o_count`` with the
-operation, bit k for package index ``CNT_DUPLICATE`` + k.
+A bucket's valid and key words are written only when something changed,
+either the slot's own way or a dead way that was freed. The payload word
+goes to one way of one bank:
 
-The bucket register of each bank holds the read word from S+1 to S+2 and the
-new word from S+2 until the write in S+3. This works because slots start an
-even number of cycles apart, which an assertion checks.
+.. list-table::
+   :header-rows: 1
+
+   * - Slot
+     - Payload word
+   * - ADD that is placed
+     - the slot's tag (of the bank it goes to), side, price and quantity,
+       into the placed way
+   * - MODIFY that finds its order
+     - the found tag and side with the slot's price and quantity
+   * - REDUCE that leaves quantity
+     - the found tag, side and price with the found quantity minus the
+       slot's
+   * - DELETE, full REDUCE, anything else
+     - none, only valid bits change
+
+Counter pulses leave on ``o_count`` with the operation, bit k for package
+index ``CNT_DUPLICATE`` + k.
+
+S+2 needs only a little of the two buckets, so S+1 keeps just that:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Bits
+     - Holds
+   * - ``valid_r``, ``key_r``
+     - 2 x (8 + 112)
+     - each bank's valid and key words, rewritten in S+2 with the new words
+       for the write in S+3
+   * - ``s2_found_r``
+     - 77
+     - instrument, side, price and quantity of the found way
+   * - ``s2_found_bank_r``, ``s2_found_any_r``
+     - 2
+     - bank of the found way, and whether a live way has the id's tag
+   * - ``s2_live_r``, ``s2_match_instr_r``, ``s2_place_r``
+     - 3 x 16
+     - live ways, the found way of the slot's instrument, and the way for an
+       ADD
+
+The slot's own fields (``slot_r``, ``bucket_r``, ``tag_r``) are loaded in S
+and held through S+2, and ``valid_r`` and ``key_r`` carry the words from S+1
+to S+3. Both rely on slots starting an even number of cycles apart, at least
+two, which an assertion checks.
 
 Forwarding
 ----------
@@ -170,9 +217,16 @@ read. Each bank therefore compares the bucket it read with the bucket written
 in S+1 and takes the written word instead of the memory word when they match.
 The same applies to the sweep's write-back (see below), which also lands in
 the write cycle of a slot but carries only valid bits. A slot's read takes the
-valid bits, keys and payload of a message write, or the valid bits of a sweep
-write. The sweep's read takes the valid bits and keys of a message write. Two
-slots back there is nothing to do, because that write landed in S-1.
+valid and key words of a message write, or the valid bits of a sweep write.
+The sweep's read takes the valid and key words of a message write. Two slots
+back there is nothing to do, because that write landed in S-1.
+
+Payloads are forwarded by way. The bank marks the way that the message write
+puts its payload word into (``o_read_forward``), and that way takes the
+written word while the other seven keep the memory's. For the tag compare
+each bank compares the written tag once and uses that result for the marked
+way, which is cheaper than a select in front of every tag compare. The found
+way's fields are taken the same way.
 
 The epoch table is handled the same way. A CLEAR writes its epoch word in
 S+3, and an ADD of the same instrument in the next slot takes the written
@@ -228,9 +282,11 @@ the head's instrument and the instrument in flight with all 16 entries, from
 registers only.
 
 The liveness check compares the instrument of all 16 ways with all 16
-entries, which is 256 12-bit compares per bank. The stale epochs of each entry
-are turned into a 4-bit mask from registered state, so the check after the
-tag mux is one compare, one mask lookup and an OR over 16 entries.
+entries, which is 256 12-bit compares. The stale epochs of each entry are
+turned into a 4-bit mask from registered state, so the check of a way is one
+compare and one mask lookup per entry and an OR over the 16 entries. There is
+one such check. A slot uses it in S+1 and a sweep step in S+2, and the two
+never meet because slots start an even number of cycles apart.
 
 Sweep
 -----
@@ -241,9 +297,28 @@ cycle S:
 
 * read the valid bits and keys of pair p in S, in a tile that the current
   slot does not read,
-* judge every way against the list in S+1 and register the new valid bits,
+* take the words with forwarding in S+1 and hold them in the bank,
+* judge every way against the list in S+2, when each bank puts the held
+  words out on its slot read port, and register the new valid bits,
 * write the valid bits back in S+3, the current slot's own write cycle, when
   a way was freed.
+
+A read word must be taken in the cycle after its read (see Memories), so the
+bank holds the sweep's words for one cycle. In S+2 no slot takes read words,
+because the next slot reads in S+2 and takes its words in S+3, so the port
+and the liveness check are free for the sweep.
+
+The list that the step meets in S+2 must be the list of S+1. A CLEAR updates
+the list at the end of its S+2, which is an even cycle like the end of the
+step's S, so no update falls between the two. An entry leaves at the end of
+the write-back cycle of the step that closed its round, which is an odd cycle
+and can be the step's S+1. The step then reads the entry's first pair, which
+holds no way of the entry's stale epochs any more, so the leave changes
+nothing (an assertion checks this). We still make the check count an entry
+that left at the end of the previous cycle as listed, so that the step's
+result is exactly the one it would have had in S+1 and needs no argument. A
+slot never counts such an entry, because entries leave only at the end of odd
+cycles and so none has just left in a slot's S+1, which an assertion checks.
 
 The keys and payloads stay as they are, because a way that is not valid is
 never used.
@@ -257,7 +332,7 @@ CLEAR, PUBLISH and CLOSE slots read no bucket, so every tile is free for the
 sweep in them. With ``BUCKETS`` = 256 the bank is a single tile and the sweep
 steps only in those slots.
 
-An entry's round is over when the sweep cleans the pair just before the
+An entry's round is over when the sweep judges the pair just before the
 entry's ``position``, and the entry leaves after that step's write-back in
 S+3. By then every pair has been read after the entry's latest CLEAR, so no
 way of its stale epochs is left. For example, with 4,096 pairs, a CLEAR that
@@ -308,11 +383,13 @@ Memories
 
 Every memory of a bank is a ``tio_ram_1rw_tiles``. The valid bits and keys
 have tiles of 256 buckets, each tile with its own address, so that the sweep
-and a slot can use two tiles in one cycle. The payload has tiles of 2,048
-buckets (or one tile of ``BUCKETS`` when that is smaller) on one address,
-because only slots use it and they read and write in different cycles. Its
-read select is then two words wide instead of sixteen. The epoch table is a
-``tio_ram_1rw``.
+and a slot can use two tiles in one cycle. Each tile takes its address from
+one of two buses, the sweep's or the slots', since a tile never sees two
+accesses in one cycle. Each way's payload memory has tiles of 2,048 buckets
+(or one tile of ``BUCKETS`` when that is smaller), and all of them share one
+address, because only slots use them and they read and write in different
+cycles. The read select of a payload is then two words wide instead of
+sixteen. The epoch table is a ``tio_ram_1rw``.
 
 .. list-table::
    :header-rows: 1
@@ -327,13 +404,13 @@ read select is then two words wide instead of sixteen. The epoch table is a
      - 4,096 x 112 per bank, 16 tiles
      - 4 ``fakeram7_256x32`` per tile, 64 per bank
    * - Payload, default size
-     - 4,096 x 936 per bank, 2 tiles
-     - 24 ``fakeram7_2048x39`` per tile, 48 per bank
+     - 4,096 x 117 per way, 2 tiles each
+     - 3 ``fakeram7_2048x39`` per tile, 6 per way, 48 per bank
    * - Valid bits, ``BUCKETS`` = 256
      - 256 x 8 per bank
      - flops
    * - Keys and payload, ``BUCKETS`` = 256
-     - 256 x 112 and 256 x 968 per bank, one tile each
+     - 256 x 112 per bank and 256 x 121 per way, one tile each
      - the kind of least area, chosen by the wrapper
    * - Epoch table, default size
      - 256 x 32
@@ -354,8 +431,10 @@ kind of ``tio_ram_pkg`` with the parameter ``MACRO_KIND``. Both one-port
 wrappers take the kinds, their areas and the choice from that package. A tile's read data holds
 its last read while the tile is idle. A write leaves it undefined until the
 tile's next read (X in the macro models), so a read word must be taken in the
-cycle after its read. No write mask exists, so a slot always writes the whole
-bucket to all three memories, and the sweep the whole valid word.
+cycle after its read. No write mask exists, so a slot always writes whole
+valid and key words, and the sweep the whole valid word. A payload is exactly
+three columns of the ``fakeram7_2048x39`` at the default size, so the memory
+per way costs no more macros than one bucket-wide memory.
 
 Verification
 ------------
@@ -370,6 +449,15 @@ specification. Ids in a chosen bank 0 bucket are made by undoing the mix of a
 chosen x, and ids of a chosen bucket pair by trying such ids until the bank 1
 bucket matches. Every operation, counter pulse and order window result is
 compared.
+
+Assertions in the unit check what the pipeline relies on. A slot and a sweep
+step never use the liveness check in the same cycle, no entry has just left
+in a slot's S+1, a payload word goes into one way of one bank at most and only
+with a write of that bank, the way that a bank forwards is the way that the
+slot before wrote, and a bank puts the sweep's words out only while no slot
+read word or write is on its port. In the unit and builder tests an entry
+leaves just before a sweep step's S+2 a few hundred times, and the step's
+result never depends on it.
 
 Besides random traffic it runs CLEAR storms over 24 instruments, a phase with
 one CLEAR every 512 slots that must never wait, flush and reset in the middle
@@ -446,8 +534,8 @@ caught, by the reference or by an assertion:
 Leaving out the forwarding of the sweep's write into a slot's read changes
 nothing that the ports show. A slot that reads in S+2 judges its ways in S+3,
 while the entry is still on the list, so it frees the same dead ways itself.
-We keep the forwarding so that the word in the bucket register is always the
-memory's word.
+We keep the forwarding so that the valid word that a slot keeps in S+1 is
+always the memory's word.
 
 .. list-table::
    :header-rows: 1
@@ -470,7 +558,7 @@ Synthesis
 
 ``make synth-obb`` at the default sizes gives these counts for the unit. The
 slack is the block's worst, from the layout estimate of the summary at the
-slow corner, and lies in the order table in both builds.
+slow corner, and lies in the order table in every build.
 
 .. list-table::
    :header-rows: 1
@@ -487,9 +575,22 @@ slow corner, and lies in the order table in both builds.
      - 38,415
      - 257
      - 1 ps
+   * - A payload memory per way, no bucket register, one liveness check
+     - 20,994
+     - 257
+     - 13 ps
 
 Most of the cells saved were the two 16-to-1 selects of the whole bucket in
 each bank (slot and sweep) and the choice of write data in every tile. The
 slack is small because synthesis trades spare time for area. The second
 build also has the id mix in the ingress, which added about 1,700 cells
 there.
+
+In the third build most of the saving came from the bucket register and its
+next-state logic, which the registers of the found way and of the valid and
+key words replace, and from sharing the liveness check between slots and
+sweep steps. Stage registers that are read in one cycle only now load in
+every cycle without a hold, the slot's fields are held from S to S+2 in one
+register, and the tiles of the valid and key memories take their address
+from two buses. The worst path runs from the write enable of a bank to the
+address of a key tile.

@@ -133,8 +133,10 @@ module obb_orders_formal
 
   for (genvar bank = 0; bank < NUM_BANKS; bank++) begin : g_track
     assign dut.g_bank[bank].u_bank.u_valid.tracked_index = fixed_bucket[bank];
-    assign dut.g_bank[bank].u_bank.u_keys.tracked_index = fixed_bucket[bank];
-    assign dut.g_bank[bank].u_bank.u_payload.tracked_index = fixed_bucket[bank];
+    assign dut.g_bank[bank].u_bank.u_keys.tracked_index  = fixed_bucket[bank];
+    for (genvar way = 0; way < NUM_WAYS; way++) begin : g_way
+      assign dut.g_bank[bank].u_bank.g_way[way].u_payload.tracked_index = fixed_bucket[bank];
+    end
   end
 
   always_ff @(posedge clk) begin

@@ -20,13 +20,16 @@ module tio_obb_clear_list
   input  instr_t i_busy_instr,
   output logic   o_clear_ok,
 
-  // CLEAR of i_update_instr, whose epoch was i_update_epoch
+  // CLEAR of i_update_instr, whose epoch was i_update_epoch. The update comes
+  // from the CLEAR in flight, so the busy compare finds its entry.
   input logic   i_update,
   input instr_t i_update_instr,
   input epoch_t i_update_epoch,
 
-  // Entries, for the liveness of ways
+  // Entries, for the liveness of ways, and the entries that leave at the end
+  // of this cycle
   output logic   [CLEAR_LIST_DEPTH-1:0]                   o_entry_valid,
+  output logic   [CLEAR_LIST_DEPTH-1:0]                   o_entry_left,
   output instr_t [CLEAR_LIST_DEPTH-1:0]                   o_entry_instr,
   output logic   [CLEAR_LIST_DEPTH-1:0][(1<<EPOCH_W)-1:0] o_entry_stale,
 
@@ -59,7 +62,6 @@ module tio_obb_clear_list
   position_t                          position_r;
   position_t                          position_nxt;
   logic                               step_r;
-  position_t                          step_position_r;
   logic        [          WAIT_W-1:0] wait_r;
   logic        [          WAIT_W-1:0] wait_nxt;
   logic                               sweep_req_r;
@@ -79,7 +81,6 @@ module tio_obb_clear_list
   logic        [CLEAR_LIST_DEPTH-1:0] retire_wait_r    [2];
   logic                               list_full;
   logic        [         ENTRY_W-1:0] free_entry;
-  position_t                          next_after_step;
   epoch_mask_t                        update_current;
 
   // Entry views
@@ -95,8 +96,8 @@ module tio_obb_clear_list
       at_limit[entry] = entry_r[entry].current + 1'b1 == entry_r[entry].oldest;
       at_limit_after[entry] = entry_r[entry].current + EPOCH_W'(2) == entry_r[entry].oldest;
       query_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_clear_instr;
-      update_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_update_instr;
       busy_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_busy_instr;
+      update_hit[entry] = busy_hit[entry];
     end
   end
 
@@ -136,18 +137,18 @@ module tio_obb_clear_list
   end
 
   // Retire after a full round. The step that read the pair just before an
-  // entry's position has cleaned the last pair of its round in S+1, and the
+  // entry's position has judged the last pair of its round in S+2, and the
   // entry leaves after that step's write-back in S+3. A CLEAR of the
-  // instrument in between restarts the entry instead.
-  assign next_after_step = step_position_r + 1'b1;
-
+  // instrument in between restarts the entry instead. In the cycle after a
+  // step the position already points past the step's pair.
   always_comb begin
     for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
-      round_done[entry] = step_r && entry_r[entry].valid
-          && entry_r[entry].position == next_after_step;
+      round_done[entry] = step_r && entry_r[entry].valid && entry_r[entry].position == position_r;
       retire[entry] = retire_wait_r[1][entry];
     end
   end
+
+  assign o_entry_left = retire;
 
   // List update
   always_comb begin
@@ -205,7 +206,6 @@ module tio_obb_clear_list
       end
       position_r <= '0;
       step_r <= 1'b0;
-      step_position_r <= '0;
       retire_wait_r[0] <= '0;
       retire_wait_r[1] <= '0;
       wait_r <= '0;
@@ -214,7 +214,6 @@ module tio_obb_clear_list
       entry_r <= entry_nxt;
       position_r <= position_nxt;
       step_r <= i_step;
-      step_position_r <= position_r;
       retire_wait_r[0] <= round_done;
       retire_wait_r[1] <= retire_wait_r[0] & ~(i_update ? update_hit : '0);
       wait_r <= wait_nxt;

@@ -1,10 +1,10 @@
 // Order table. Every slot folds its mixed order id into one bucket of eight
 // ways in each of two banks, reads both buckets and the instrument's epoch in
-// cycle S, compares the sixteen tags in S+1, decides and builds the new
-// buckets in S+2, and writes them back with its level operation in S+3. A
-// CLEAR only steps the instrument's epoch and enters it on the clear list, and
-// a sweep clears the valid bits of dead ways afterwards in tiles that the
-// slots leave idle.
+// cycle S, compares the sixteen tags and keeps only the found way in S+1,
+// decides and builds the new valid bits, keys and one way's payload in S+2,
+// and writes them back with its level operation in S+3. A CLEAR only steps
+// the instrument's epoch and enters it on the clear list, and a sweep clears
+// the valid bits of dead ways afterwards in tiles that the slots leave idle.
 module tio_obb_orders
   import tio_obb_pkg::*;
 #(
@@ -67,19 +67,8 @@ module tio_obb_orders
   typedef instr_t [CLEAR_LIST_DEPTH-1:0] entry_instr_t;
   typedef logic [CLEAR_LIST_DEPTH-1:0][(1<<EPOCH_W)-1:0] entry_stale_t;
 
-  typedef struct packed {
-    tag_t   tag;
-    instr_t instr;
-    side_e  side;
-    price_t price;
-    qty_t   qty;
-    epoch_t epoch;
-    logic   valid;
-  } way_t;
-
-  typedef way_t [NUM_WAYS-1:0] bucket_t;
-
-  // A bank stores the valid bits, the keys and the payloads of a bucket apart
+  // A bank keeps the valid bits and the keys of a bucket as whole words, and
+  // the payload of every way in a memory of its own
   typedef struct packed {
     instr_t instr;
     epoch_t epoch;
@@ -96,7 +85,15 @@ module tio_obb_orders
   typedef way_payload_t [NUM_WAYS-1:0] bucket_payload_t;
 
   localparam int unsigned KEY_W = $bits(bucket_key_t);
-  localparam int unsigned PAYLOAD_W = $bits(bucket_payload_t);
+  localparam int unsigned PAYLOAD_W = $bits(way_payload_t);
+
+  // The way that a slot found, all that S+2 needs of the keys and payloads
+  typedef struct packed {
+    instr_t instr;
+    side_e  side;
+    price_t price;
+    qty_t   qty;
+  } found_t;
 
   // The slot as the later stages keep it. The mixed ids are only needed in
   // cycle S.
@@ -143,6 +140,18 @@ module tio_obb_orders
     return mask & (~mask + 1'b1);
   endfunction
 
+  // Dead when the instrument is on the clear list with the way's epoch stale
+  function automatic logic way_live(input logic valid, input instr_t instr, input epoch_t epoch,
+                                    input entry_mask_t list_valid, input entry_instr_t list_instr,
+                                    input entry_stale_t list_stale);
+    logic dead;
+    dead = 1'b0;
+    for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
+      dead |= list_valid[entry] && list_instr[entry] == instr && list_stale[entry][epoch];
+    end
+    return valid && !dead;
+  endfunction
+
   // Slot kinds
   logic                                     slot_reads_banks;
   logic                                     slot_reads_epoch;
@@ -150,38 +159,45 @@ module tio_obb_orders
   // Stage S
   stage_slot_t                              slot_stage;
 
+  // Slot in S+1 and S+2
+  stage_slot_t                              slot_r;
+  bucket_index_t                            bucket_r             [NUM_BANKS];
+  tag_t                                     tag_r                [NUM_BANKS];
+  epoch_addr_t                              epoch_addr_r;
+
   // Stage S+1
   logic                                     s1_valid_r;
-  stage_slot_t                              s1_slot_r;
   logic                                     s1_banks_r;
-  bucket_index_t                            s1_bucket_r          [NUM_BANKS];
-  tag_t                                     s1_tag_r             [NUM_BANKS];
-  epoch_addr_t                              s1_epoch_addr_r;
 
   // Stage S+2
   logic                                     s2_valid_r;
-  stage_slot_t                              s2_slot_r;
   logic                                     s2_banks_r;
-  bucket_index_t                            s2_bucket_r          [NUM_BANKS];
-  tag_t                                     s2_tag_r             [NUM_BANKS];
-  epoch_addr_t                              s2_epoch_addr_r;
   epoch_word_t                              s2_epoch_word_r;
   epoch_t                                   s2_epoch_r;
   way_mask_t                                s2_live_r            [NUM_BANKS];
-  way_mask_t                                s2_match_any_r       [NUM_BANKS];
   way_mask_t                                s2_match_instr_r     [NUM_BANKS];
-  way_mask_t                                s2_pick_r            [NUM_BANKS];
   way_mask_t                                s2_place_r           [NUM_BANKS];
+  logic                                     s2_found_any_r;
+  logic                                     s2_found_bank_r;
+  found_t                                   s2_found_r;
   logic                                     s2_table_full_r;
 
-  // Bucket words. The register holds the read word from S+1 to S+2 and the
-  // new word from S+2 to the write in S+3, which the two-cycle slot spacing
-  // allows.
-  bucket_t                                  bucket_r             [NUM_BANKS];
-  bucket_t                                  bucket_nxt           [NUM_BANKS];
+  // Valid and key words. Each register holds the read word from S+1 to S+2
+  // and the new word from S+2 to the write in S+3, which the two-cycle slot
+  // spacing allows.
+  way_mask_t                                valid_r              [NUM_BANKS];
+  way_mask_t                                valid_nxt            [NUM_BANKS];
+  bucket_key_t                              key_r                [NUM_BANKS];
+  bucket_key_t                              key_nxt              [NUM_BANKS];
+
+  // Stage S+3 writes
   logic                                     write_r              [NUM_BANKS];
   logic                                     write_nxt            [NUM_BANKS];
   bucket_index_t                            write_bucket_r       [NUM_BANKS];
+  way_mask_t                                write_way_r          [NUM_BANKS];
+  way_mask_t                                write_way_nxt        [NUM_BANKS];
+  way_payload_t                             write_payload_r;
+  way_payload_t                             write_payload_nxt;
 
   // Bank ports
   bucket_index_t                            slot_bucket          [NUM_BANKS];
@@ -189,12 +205,7 @@ module tio_obb_orders
   way_mask_t                                read_valid           [NUM_BANKS];
   bucket_key_t                              read_key             [NUM_BANKS];
   bucket_payload_t                          read_payload         [NUM_BANKS];
-  bucket_t                                  read_bucket          [NUM_BANKS];
-  way_mask_t                                sweep_valid          [NUM_BANKS];
-  bucket_key_t                              sweep_key            [NUM_BANKS];
-  way_mask_t                                write_valid          [NUM_BANKS];
-  bucket_key_t                              write_key            [NUM_BANKS];
-  bucket_payload_t                          write_payload        [NUM_BANKS];
+  way_mask_t                                read_forward         [NUM_BANKS];
 
   // Epoch table
   logic                                     epoch_ram_en;
@@ -214,15 +225,20 @@ module tio_obb_orders
   logic                                     s1_own_epoch;
   epoch_t                                   epoch_now;
   entry_mask_t                              entry_valid;
+  entry_mask_t                              entry_left;
+  entry_mask_t                              entry_left_r;
+  entry_mask_t                              judge_entry_valid;
   entry_instr_t                             entry_instr;
   entry_stale_t                             entry_stale;
-  way_mask_t                                read_live            [NUM_BANKS];
-  way_mask_t                                sweep_live           [NUM_BANKS];
   logic                                     clear_busy;
   instr_t                                   clear_busy_instr;
   logic                                     clear_update;
   logic                                     sweep_active;
   bucket_index_t                            sweep_position;
+
+  // Liveness, shared by the slot in S+1 and the sweep step in S+2
+  way_mask_t                                list_live            [NUM_BANKS];
+  way_mask_t                                read_live            [NUM_BANKS];
 
   // Sweep
   tile_t                                    sweep_tile;
@@ -231,20 +247,24 @@ module tio_obb_orders
   logic                                     sweep_step_r;
   bucket_index_t                            sweep_pair_r;
   way_mask_t                                sweep_clean_r        [NUM_BANKS];
-  logic                                     sweep_dirty_r        [NUM_BANKS];
   bucket_index_t                            sweep_write_pair_r;
   logic                                     sweep_pending_r;
   logic                                     sweep_write_r        [NUM_BANKS];
 
-  // Decision in S+2
+  // Compare in S+1
+  logic                                     written_tag_match    [NUM_BANKS];
+  way_mask_t                                read_tag_match       [NUM_BANKS];
+  way_mask_t                                read_instr_match     [NUM_BANKS];
   way_mask_t                                read_match_any       [NUM_BANKS];
   way_mask_t                                read_match_instr     [NUM_BANKS];
+  way_mask_t                                read_pick            [NUM_BANKS];
   way_mask_t                                read_first_free      [NUM_BANKS];
   way_count_t                               read_live_count      [NUM_BANKS];
   logic                                     read_insert_bank;
+  found_t                                   read_found;
+
+  // Decision in S+2
   logic                                     found;
-  logic                                     found_any;
-  way_t                                     found_entry;
   op_t                                      op_nxt;
   logic            [NUM_ORDER_COUNTERS-1:0] count_nxt;
   order_info_t                              order_info_nxt;
@@ -264,40 +284,20 @@ module tio_obb_orders
   logic                                     order_done_r;
   order_info_t                              order_info_r;
 
-  function automatic way_mask_t way_valid(input bucket_t bucket);
-    way_mask_t mask;
-    for (int way = 0; way < NUM_WAYS; way++) begin
-      mask[way] = bucket[way].valid;
-    end
-    return mask;
-  endfunction
-
-  // Dead when the instrument is on the clear list with the way's epoch stale
-  function automatic logic way_live(input logic valid, input instr_t instr, input epoch_t epoch,
-                                    input entry_mask_t list_valid, input entry_instr_t list_instr,
-                                    input entry_stale_t list_stale);
-    logic dead;
-    dead = 1'b0;
-    for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
-      dead |= list_valid[entry] && list_instr[entry] == instr && list_stale[entry][epoch];
-    end
-    return valid && !dead;
-  endfunction
-
   // Stage S: bucket, tag and reads
   assign slot_stage = '{
-      kind: i_slot.kind,
-      last: i_slot.last,
-      op_last: i_slot.op_last,
-      side: i_slot.side,
-      instr: i_slot.instr,
-      seq: i_slot.seq,
-      order_id: i_slot.order_id,
-      price: i_slot.price,
-      qty: i_slot.qty,
-      book: i_slot.book,
-      order: i_slot.order
-    };
+          kind: i_slot.kind,
+          last: i_slot.last,
+          op_last: i_slot.op_last,
+          side: i_slot.side,
+          instr: i_slot.instr,
+          seq: i_slot.seq,
+          order_id: i_slot.order_id,
+          price: i_slot.price,
+          qty: i_slot.qty,
+          book: i_slot.book,
+          order: i_slot.order
+      };
 
   assign slot_reads_banks = i_slot_valid && (i_slot.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE,
                                                                  SLOT_DELETE}
@@ -320,6 +320,9 @@ module tio_obb_orders
   assign sweep_step = i_slot_valid && sweep_active
       && !(slot_reads_banks && (slot_tile[0] == sweep_tile || slot_tile[1] == sweep_tile));
 
+  // The slot's fields hold from S+1 to S+2, because the next slot loads them
+  // at the end of S+2 at the earliest. Later stage registers load in every
+  // cycle, since each is only read in the cycle after its slot's.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s1_valid_r <= 1'b0;
@@ -329,11 +332,11 @@ module tio_obb_orders
       s1_banks_r <= slot_reads_banks;
     end
     if (i_slot_valid) begin
-      s1_slot_r <= slot_stage;
-      s1_epoch_addr_r <= epoch_addr_t'(i_slot.instr >> EPOCH_SEL_W);
+      slot_r <= slot_stage;
+      epoch_addr_r <= epoch_addr_t'(i_slot.instr >> EPOCH_SEL_W);
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        s1_bucket_r[bank] <= slot_bucket[bank];
-        s1_tag_r[bank] <= slot_tag[bank];
+        bucket_r[bank] <= slot_bucket[bank];
+        tag_r[bank] <= slot_tag[bank];
       end
     end
   end
@@ -355,44 +358,20 @@ module tio_obb_orders
       .o_read_valid        (read_valid[bank]),
       .o_read_key          (read_key[bank]),
       .o_read_payload      (read_payload[bank]),
+      .o_read_forward      (read_forward[bank]),
       .i_write             (write_r[bank]),
       .i_write_bucket      (write_bucket_r[bank]),
-      .i_write_valid       (write_valid[bank]),
-      .i_write_key         (write_key[bank]),
-      .i_write_payload     (write_payload[bank]),
+      .i_write_valid       (valid_r[bank]),
+      .i_write_key         (key_r[bank]),
+      .i_write_way         (write_way_r[bank]),
+      .i_write_payload     (write_payload_r),
       .i_sweep_read        (sweep_step),
       .i_sweep_read_bucket (sweep_position),
-      .o_sweep_valid       (sweep_valid[bank]),
-      .o_sweep_key         (sweep_key[bank]),
+      .i_sweep_judge       (sweep_pending_r),
       .i_sweep_write       (sweep_write_r[bank]),
       .i_sweep_write_bucket(sweep_write_pair_r),
       .i_sweep_write_valid (sweep_clean_r[bank])
     );
-
-    always_comb begin
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        read_bucket[bank][way] = '{
-          tag: read_payload[bank][way].tag,
-          instr: read_key[bank][way].instr,
-          side: read_payload[bank][way].side,
-          price: read_payload[bank][way].price,
-          qty: read_payload[bank][way].qty,
-          epoch: read_key[bank][way].epoch,
-          valid: read_valid[bank][way]
-        };
-        write_valid[bank][way] = bucket_r[bank][way].valid;
-        write_key[bank][way] = '{
-          instr: bucket_r[bank][way].instr,
-          epoch: bucket_r[bank][way].epoch
-        };
-        write_payload[bank][way] = '{
-          tag: bucket_r[bank][way].tag,
-          side: bucket_r[bank][way].side,
-          price: bucket_r[bank][way].price,
-          qty: bucket_r[bank][way].qty
-        };
-      end
-    end
   end
 
   // Epoch table
@@ -429,51 +408,86 @@ module tio_obb_orders
     .o_rdata(epoch_ram_rdata)
   );
 
-  assign epoch_word = (epoch_write_r && epoch_write_addr_r == s1_epoch_addr_r) ?
+  assign epoch_word = (epoch_write_r && epoch_write_addr_r == epoch_addr_r) ?
       epoch_write_data_r : epoch_ram_rdata;
 
-  // Liveness of the read words. A way of the slot's own instrument also
-  // needs the instrument's current epoch, whatever the list holds.
-  assign s1_own_epoch = s1_slot_r.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE, SLOT_DELETE};
-  assign epoch_now = epoch_word[EPOCH_SEL_W'(s1_slot_r.instr)*EPOCH_W+:EPOCH_W];
+  // Liveness. A way of the slot's own instrument also needs the instrument's
+  // current epoch, whatever the list holds.
+  assign s1_own_epoch = slot_r.kind inside {SLOT_ADD, SLOT_MODIFY, SLOT_REDUCE, SLOT_DELETE};
+  assign epoch_now = epoch_word[EPOCH_SEL_W'(slot_r.instr)*EPOCH_W+:EPOCH_W];
+
+  // One compare against the list judges the slot's words in S+1 and the
+  // sweep step's words in S+2, which the banks put out on the same port. The
+  // two never meet, because slots start an even number of cycles apart. An
+  // entry leaves at the end of an odd cycle, which can be the step's S+1, so
+  // the step still counts an entry that left then and meets the list that it
+  // would have met in S+1.
+  assign judge_entry_valid = entry_valid | entry_left_r;
 
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int way = 0; way < NUM_WAYS; way++) begin
-        read_live[bank][way] = way_live(
-          read_bucket[bank][way].valid,
-          read_bucket[bank][way].instr,
-          read_bucket[bank][way].epoch,
-          entry_valid,
-          entry_instr,
-          entry_stale
-        ) && !(s1_own_epoch && read_bucket[bank][way].instr == s1_slot_r.instr &&
-               read_bucket[bank][way].epoch != epoch_now);
-        sweep_live[bank][way] = way_live(
-          sweep_valid[bank][way],
-          sweep_key[bank][way].instr,
-          sweep_key[bank][way].epoch,
-          entry_valid,
+        list_live[bank][way] = way_live(
+          read_valid[bank][way],
+          read_key[bank][way].instr,
+          read_key[bank][way].epoch,
+          judge_entry_valid,
           entry_instr,
           entry_stale
         );
+        read_instr_match[bank][way] = read_key[bank][way].instr == slot_r.instr;
+        read_live[bank][way] = list_live[bank][way] && !(s1_own_epoch
+            && read_instr_match[bank][way] && read_key[bank][way].epoch != epoch_now);
       end
     end
   end
 
-  // Tags, instruments and the insert choice of the read words
+  // Tags of the read words. The way written in this cycle compares the
+  // written tag, which takes one compare a bank instead of a select of every
+  // tag.
   always_comb begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      written_tag_match[bank] = write_payload_r.tag == tag_r[bank];
       for (int way = 0; way < NUM_WAYS; way++) begin
-        read_match_any[bank][way] = read_live[bank][way]
-            && read_bucket[bank][way].tag == s1_tag_r[bank];
-        read_match_instr[bank][way] = read_match_any[bank][way]
-            && read_bucket[bank][way].instr == s1_slot_r.instr;
+        read_tag_match[bank][way] = read_forward[bank][way] ? written_tag_match[bank]
+            : read_payload[bank][way].tag == tag_r[bank];
+        read_match_any[bank][way] = read_live[bank][way] && read_tag_match[bank][way];
+        read_match_instr[bank][way] = read_match_any[bank][way] && read_instr_match[bank][way];
+        read_pick[bank][way] = (slot_r.kind == SLOT_MAINT) ? read_match_any[bank][way]
+            : read_match_instr[bank][way];
       end
       read_live_count[bank] = count_ways(read_live[bank]);
       read_first_free[bank] = lowest_one(~read_live[bank]);
     end
     read_insert_bank = read_live_count[1] < read_live_count[0];
+  end
+
+  // Found way. The pick holds one bit at most, so the way is taken by AND-OR
+  // rather than by an index. A message uses the way of its own instrument and
+  // the order window the way of any instrument, so one pick serves both.
+  always_comb begin
+    logic picked_written;
+
+    read_found = '0;
+    picked_written = 1'b0;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        if (read_pick[bank][way]) begin
+          read_found.instr |= read_key[bank][way].instr;
+        end
+        if (read_pick[bank][way] && !read_forward[bank][way]) begin
+          read_found.side = side_e'(read_found.side | read_payload[bank][way].side);
+          read_found.price |= read_payload[bank][way].price;
+          read_found.qty |= read_payload[bank][way].qty;
+        end
+        picked_written |= read_pick[bank][way] && read_forward[bank][way];
+      end
+    end
+    if (picked_written) begin
+      read_found.side = side_e'(read_found.side | write_payload_r.side);
+      read_found.price |= write_payload_r.price;
+      read_found.qty |= write_payload_r.qty;
+    end
   end
 
   // Stage S+1: compare
@@ -485,57 +499,36 @@ module tio_obb_orders
       s2_valid_r <= s1_valid_r;
       s2_banks_r <= s1_banks_r;
     end
-    if (s1_valid_r) begin
-      s2_slot_r <= s1_slot_r;
-      s2_epoch_addr_r <= s1_epoch_addr_r;
-      s2_epoch_word_r <= epoch_word;
-      s2_table_full_r <= read_live_count[read_insert_bank] == way_count_t'(NUM_WAYS);
-      s2_epoch_r <= epoch_now;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        s2_bucket_r[bank] <= s1_bucket_r[bank];
-        s2_tag_r[bank] <= s1_tag_r[bank];
-        for (int way = 0; way < NUM_WAYS; way++) begin
-          s2_live_r[bank][way] <= read_live[bank][way];
-          s2_match_any_r[bank][way] <= read_match_any[bank][way];
-          s2_match_instr_r[bank][way] <= read_match_instr[bank][way];
-          s2_pick_r[bank][way] <= (s1_slot_r.kind == SLOT_MAINT) ? read_match_any[bank][way]
-              : read_match_instr[bank][way];
-          s2_place_r[bank][way] <= read_first_free[bank][way] && (bank == int'(read_insert_bank));
-        end
+    s2_epoch_word_r <= epoch_word;
+    s2_table_full_r <= read_live_count[read_insert_bank] == way_count_t'(NUM_WAYS);
+    s2_epoch_r <= epoch_now;
+    s2_found_any_r <= |{read_match_any[1], read_match_any[0]};
+    s2_found_bank_r <= |read_pick[1];
+    s2_found_r <= read_found;
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        s2_live_r[bank][way] <= read_live[bank][way];
+        s2_match_instr_r[bank][way] <= read_match_instr[bank][way];
+        s2_place_r[bank][way] <= read_first_free[bank][way] && (bank == int'(read_insert_bank));
       end
     end
   end
 
-  // Stage S+2: decide. The match vectors hold one bit at most, so the way is
-  // picked by AND-OR rather than by an index. A message uses the way of its
-  // own instrument and the order window the way of any instrument, so one
-  // pick serves both.
-  always_comb begin
-    found = |{s2_match_instr_r[1], s2_match_instr_r[0]};
-    found_any = |{s2_match_any_r[1], s2_match_any_r[0]};
-    found_entry = '0;
-    for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      for (int way = 0; way < NUM_WAYS; way++) begin
-        if (s2_pick_r[bank][way]) begin
-          found_entry |= bucket_r[bank][way];
-        end
-      end
-    end
-  end
+  // Stage S+2: decide
+  assign found = |{s2_match_instr_r[1], s2_match_instr_r[0]};
 
   always_comb begin
     op_t  op;
-    way_t changed;
     logic change_way;
     logic remove_way;
     logic place_way;
 
     op = '0;
-    op.last = s2_slot_r.last;
-    op.op_last = s2_slot_r.op_last;
-    op.side = s2_slot_r.side;
-    op.instr = s2_slot_r.instr;
-    op.seq = s2_slot_r.seq;
+    op.last = slot_r.last;
+    op.op_last = slot_r.op_last;
+    op.side = slot_r.side;
+    op.instr = slot_r.instr;
+    op.seq = slot_r.seq;
     count_nxt = '0;
     order_info_nxt = '0;
     move_found_nxt = move_found_r;
@@ -543,16 +536,24 @@ module tio_obb_orders
     move_price_nxt = move_price_r;
     epoch_write_nxt = 1'b0;
     epoch_write_data_nxt = s2_epoch_word_r;
-    epoch_write_data_nxt[EPOCH_SEL_W'(s2_slot_r.instr)*EPOCH_W+:EPOCH_W] = s2_epoch_r + 1'b1;
+    epoch_write_data_nxt[EPOCH_SEL_W'(slot_r.instr)*EPOCH_W+:EPOCH_W] = s2_epoch_r + 1'b1;
 
-    changed = found_entry;
+    // A changed way keeps its tag and side
+    write_payload_nxt = '{
+        tag: tag_r[s2_found_bank_r],
+        side: s2_found_r.side,
+        price: slot_r.price,
+        qty: slot_r.qty
+    };
     change_way = 1'b0;
     remove_way = 1'b0;
     place_way = 1'b0;
 
-    case (s2_slot_r.kind)
+    case (slot_r.kind)
       SLOT_ADD: begin
-        if (found_any) begin
+        write_payload_nxt.tag  = tag_r[|s2_place_r[1]];
+        write_payload_nxt.side = slot_r.side;
+        if (s2_found_any_r) begin
           op.kind = OP_MARK;
           count_nxt[CNT_DUPLICATE-CNT_DUPLICATE] = 1'b1;
         end else if (s2_table_full_r) begin
@@ -560,32 +561,30 @@ module tio_obb_orders
           count_nxt[CNT_FULL-CNT_DUPLICATE] = 1'b1;
         end else begin
           op.kind = OP_LEVEL;
-          op.price = s2_slot_r.price;
-          op.qty_delta = delta_t'({1'b0, s2_slot_r.qty});
+          op.price = slot_r.price;
+          op.qty_delta = delta_t'({1'b0, slot_r.qty});
           op.count_delta = 2'sd1;
           place_way = 1'b1;
         end
       end
       SLOT_MODIFY: begin
         move_found_nxt = found;
-        move_side_nxt  = found_entry.side;
-        move_price_nxt = found && found_entry.price != s2_slot_r.price;
+        move_side_nxt  = s2_found_r.side;
+        move_price_nxt = found && s2_found_r.price != slot_r.price;
         if (!found) begin
           op.kind = OP_MARK;
           count_nxt[CNT_NOT_FOUND-CNT_DUPLICATE] = 1'b1;
         end else begin
           op.kind  = OP_LEVEL;
-          op.side  = found_entry.side;
-          op.price = found_entry.price;
-          if (found_entry.price == s2_slot_r.price) begin
-            op.qty_delta   = delta_t'({1'b0, s2_slot_r.qty}) - delta_t'({1'b0, found_entry.qty});
+          op.side  = s2_found_r.side;
+          op.price = s2_found_r.price;
+          if (s2_found_r.price == slot_r.price) begin
+            op.qty_delta   = delta_t'({1'b0, slot_r.qty}) - delta_t'({1'b0, s2_found_r.qty});
             op.count_delta = 2'sd0;
           end else begin
-            op.qty_delta   = -delta_t'({1'b0, found_entry.qty});
+            op.qty_delta   = -delta_t'({1'b0, s2_found_r.qty});
             op.count_delta = -2'sd1;
           end
-          changed.price = s2_slot_r.price;
-          changed.qty = s2_slot_r.qty;
           change_way = 1'b1;
         end
       end
@@ -593,34 +592,35 @@ module tio_obb_orders
         op.side = move_side_r;
         if (move_found_r && move_price_r) begin
           op.kind = OP_LEVEL;
-          op.price = s2_slot_r.price;
-          op.qty_delta = delta_t'({1'b0, s2_slot_r.qty});
+          op.price = slot_r.price;
+          op.qty_delta = delta_t'({1'b0, slot_r.qty});
           op.count_delta = 2'sd1;
         end else begin
           op.kind = OP_NONE;
           if (!move_found_r) begin
-            op.side = s2_slot_r.side;
+            op.side = slot_r.side;
           end
         end
       end
       SLOT_REDUCE: begin
+        write_payload_nxt.price = s2_found_r.price;
+        write_payload_nxt.qty   = s2_found_r.qty - slot_r.qty;
         if (!found) begin
           op.kind = OP_MARK;
           count_nxt[CNT_NOT_FOUND-CNT_DUPLICATE] = 1'b1;
         end else begin
           op.kind  = OP_LEVEL;
-          op.side  = found_entry.side;
-          op.price = found_entry.price;
-          if (s2_slot_r.qty < found_entry.qty) begin
-            op.qty_delta = -delta_t'({1'b0, s2_slot_r.qty});
+          op.side  = s2_found_r.side;
+          op.price = s2_found_r.price;
+          if (slot_r.qty < s2_found_r.qty) begin
+            op.qty_delta = -delta_t'({1'b0, slot_r.qty});
             op.count_delta = 2'sd0;
-            changed.qty = found_entry.qty - s2_slot_r.qty;
             change_way = 1'b1;
           end else begin
-            op.qty_delta = -delta_t'({1'b0, found_entry.qty});
+            op.qty_delta = -delta_t'({1'b0, s2_found_r.qty});
             op.count_delta = -2'sd1;
             remove_way = 1'b1;
-            count_nxt[CNT_REDUCE_OVER-CNT_DUPLICATE] = s2_slot_r.qty != found_entry.qty;
+            count_nxt[CNT_REDUCE_OVER-CNT_DUPLICATE] = slot_r.qty != s2_found_r.qty;
           end
         end
       end
@@ -630,9 +630,9 @@ module tio_obb_orders
           count_nxt[CNT_NOT_FOUND-CNT_DUPLICATE] = 1'b1;
         end else begin
           op.kind = OP_LEVEL;
-          op.side = found_entry.side;
-          op.price = found_entry.price;
-          op.qty_delta = -delta_t'({1'b0, found_entry.qty});
+          op.side = s2_found_r.side;
+          op.price = s2_found_r.price;
+          op.qty_delta = -delta_t'({1'b0, s2_found_r.qty});
           op.count_delta = -2'sd1;
           remove_way = 1'b1;
         end
@@ -649,44 +649,40 @@ module tio_obb_orders
       end
       default: begin
         op.kind = OP_MAINT;
-        op.book = s2_slot_r.book;
-        if (s2_slot_r.order && found_any) begin
+        op.book = slot_r.book;
+        if (slot_r.order && s2_found_any_r) begin
           order_info_nxt.found = 1'b1;
-          order_info_nxt.bank  = |s2_match_any_r[1];
-          order_info_nxt.side  = found_entry.side;
-          order_info_nxt.instr = found_entry.instr;
-          order_info_nxt.price = found_entry.price;
-          order_info_nxt.qty   = found_entry.qty;
+          order_info_nxt.bank  = s2_found_bank_r;
+          order_info_nxt.side  = s2_found_r.side;
+          order_info_nxt.instr = s2_found_r.instr;
+          order_info_nxt.price = s2_found_r.price;
+          order_info_nxt.qty   = s2_found_r.qty;
         end
       end
     endcase
     op_nxt = op;
 
-    // New buckets, with every dead way freed on the way back
+    // New valid bits and keys, with every dead way freed on the way back, and
+    // the way that takes the payload word
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
-      write_nxt[bank] = s2_banks_r && s2_slot_r.kind != SLOT_MAINT &&
-        (|(way_valid(bucket_r[bank]) & ~s2_live_r[bank]));
+      write_nxt[bank] = s2_banks_r && slot_r.kind != SLOT_MAINT &&
+        (|(valid_r[bank] & ~s2_live_r[bank]));
+      valid_nxt[bank] = s2_live_r[bank];
+      key_nxt[bank] = key_r[bank];
+      write_way_nxt[bank] = '0;
       for (int way = 0; way < NUM_WAYS; way++) begin
-        bucket_nxt[bank][way] = bucket_r[bank][way];
-        bucket_nxt[bank][way].valid = s2_live_r[bank][way];
         if (s2_match_instr_r[bank][way] && change_way) begin
-          bucket_nxt[bank][way] = changed;
+          write_way_nxt[bank][way] = 1'b1;
           write_nxt[bank] = 1'b1;
         end
         if (s2_match_instr_r[bank][way] && remove_way) begin
-          bucket_nxt[bank][way].valid = 1'b0;
+          valid_nxt[bank][way] = 1'b0;
           write_nxt[bank] = 1'b1;
         end
         if (s2_place_r[bank][way] && place_way) begin
-          bucket_nxt[bank][way] = '{
-            tag: s2_tag_r[bank],
-            instr: s2_slot_r.instr,
-            side: s2_slot_r.side,
-            price: s2_slot_r.price,
-            qty: s2_slot_r.qty,
-            epoch: s2_epoch_r,
-            valid: 1'b1
-          };
+          valid_nxt[bank][way] = 1'b1;
+          key_nxt[bank][way] = '{instr: slot_r.instr, epoch: s2_epoch_r};
+          write_way_nxt[bank][way] = 1'b1;
           write_nxt[bank] = 1'b1;
         end
       end
@@ -694,28 +690,28 @@ module tio_obb_orders
   end
 
   // CLEAR in flight, which the clear check counts until its list update lands
-  assign clear_busy = (s1_valid_r && s1_slot_r.kind == SLOT_CLEAR)
-      || (s2_valid_r && s2_slot_r.kind == SLOT_CLEAR);
-  assign clear_busy_instr = (s1_valid_r && s1_slot_r.kind == SLOT_CLEAR) ? s1_slot_r.instr
-      : s2_slot_r.instr;
+  assign clear_busy = (s1_valid_r || s2_valid_r) && slot_r.kind == SLOT_CLEAR;
+  assign clear_busy_instr = slot_r.instr;
 
-  // Bucket register and stage S+3
+  // Valid and key words, and stage S+3. Outside S+1 the word registers take
+  // the new words, which only a slot in S+2 writes back.
   always_ff @(posedge i_clk) begin
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       if (s1_valid_r && s1_banks_r) begin
-        bucket_r[bank] <= read_bucket[bank];
-      end else if (s2_valid_r && s2_banks_r) begin
-        bucket_r[bank] <= bucket_nxt[bank];
+        valid_r[bank] <= read_valid[bank];
+        key_r[bank]   <= read_key[bank];
+      end else begin
+        valid_r[bank] <= valid_nxt[bank];
+        key_r[bank]   <= key_nxt[bank];
       end
-      if (s2_valid_r) begin
-        write_bucket_r[bank] <= s2_bucket_r[bank];
-      end
+      write_bucket_r[bank] <= bucket_r[bank];
     end
+    epoch_write_addr_r <= epoch_addr_r;
+    epoch_write_data_r <= epoch_write_data_nxt;
+    write_payload_r <= write_payload_nxt;
     if (s2_valid_r) begin
       op_r <= op_nxt;
       order_info_r <= order_info_nxt;
-      epoch_write_addr_r <= s2_epoch_addr_r;
-      epoch_write_data_r <= epoch_write_data_nxt;
     end
   end
 
@@ -730,11 +726,12 @@ module tio_obb_orders
       move_price_r <= 1'b0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         write_r[bank] <= 1'b0;
+        write_way_r[bank] <= '0;
       end
     end else begin
       op_valid_r <= s2_valid_r;
       count_r <= s2_valid_r ? count_nxt : '0;
-      order_done_r <= s2_valid_r && s2_slot_r.kind == SLOT_MAINT && s2_slot_r.order;
+      order_done_r <= s2_valid_r && slot_r.kind == SLOT_MAINT && slot_r.order;
       epoch_write_r <= s2_valid_r && epoch_write_nxt;
       if (s2_valid_r) begin
         move_found_r <= move_found_nxt;
@@ -743,6 +740,7 @@ module tio_obb_orders
       end
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         write_r[bank] <= s2_valid_r && write_nxt[bank];
+        write_way_r[bank] <= s2_valid_r ? write_way_nxt[bank] : '0;
       end
     end
   end
@@ -754,7 +752,7 @@ module tio_obb_orders
   assign o_order_info = order_info_r;
 
   // Clear list and sweep position
-  assign clear_update = s2_valid_r && s2_slot_r.kind == SLOT_CLEAR;
+  assign clear_update = s2_valid_r && slot_r.kind == SLOT_CLEAR;
 
   tio_obb_clear_list #(
     .BUCKETS(BUCKETS)
@@ -767,9 +765,10 @@ module tio_obb_orders
     .i_busy_instr  (clear_busy_instr),
     .o_clear_ok    (o_clear_ok),
     .i_update      (clear_update),
-    .i_update_instr(s2_slot_r.instr),
+    .i_update_instr(slot_r.instr),
     .i_update_epoch(s2_epoch_r),
     .o_entry_valid (entry_valid),
+    .o_entry_left  (entry_left),
     .o_entry_instr (entry_instr),
     .o_entry_stale (entry_stale),
     .i_slot_valid  (i_slot_valid),
@@ -779,17 +778,15 @@ module tio_obb_orders
     .o_sweep_req   (o_sweep_req)
   );
 
-  // Sweep: clean in S+1, write the valid bits back in S+3
+  // Sweep: the banks take the words in S+1, the step judges them in S+2 and
+  // writes the valid bits back in S+3
   always_ff @(posedge i_clk) begin
-    if (sweep_step) begin
-      sweep_pair_r <= sweep_position;
-    end
+    sweep_pair_r <= sweep_position;
     if (sweep_step_r) begin
       sweep_write_pair_r <= sweep_pair_r;
-      for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        sweep_clean_r[bank] <= sweep_live[bank];
-        sweep_dirty_r[bank] <= |(sweep_valid[bank] & ~sweep_live[bank]);
-      end
+    end
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      sweep_clean_r[bank] <= list_live[bank];
     end
   end
 
@@ -797,14 +794,16 @@ module tio_obb_orders
     if (!i_rst_n || i_flush) begin
       sweep_step_r <= 1'b0;
       sweep_pending_r <= 1'b0;
+      entry_left_r <= '0;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
         sweep_write_r[bank] <= 1'b0;
       end
     end else begin
       sweep_step_r <= sweep_step;
       sweep_pending_r <= sweep_step_r;
+      entry_left_r <= entry_left;
       for (int bank = 0; bank < NUM_BANKS; bank++) begin
-        sweep_write_r[bank] <= sweep_pending_r && sweep_dirty_r[bank];
+        sweep_write_r[bank] <= sweep_pending_r && (|(read_valid[bank] & ~list_live[bank]));
       end
     end
   end
@@ -815,6 +814,8 @@ module tio_obb_orders
   tile_t write_tile[NUM_BANKS];
   tile_t sweep_write_tile;
   logic [$clog2(NUM_BANKS*NUM_WAYS+1)-1:0] id_matches;
+  logic forward_from_write[NUM_BANKS];
+  way_mask_t live_without_left[NUM_BANKS];
 
   assign sweep_writes = sweep_write_r[0] || sweep_write_r[1];
   assign write_tile[0] = tile_of(write_bucket_r[0]);
@@ -822,7 +823,26 @@ module tio_obb_orders
   assign sweep_write_tile = tile_of(sweep_write_pair_r);
   assign sweep_on_slot_tile = (write_r[0] && write_tile[0] == sweep_write_tile)
       || (write_r[1] && write_tile[1] == sweep_write_tile);
-  assign id_matches = $countones({s2_match_any_r[1], s2_match_any_r[0]});
+  assign id_matches = $countones({read_match_any[1], read_match_any[0]});
+  assign forward_from_write[0] = write_r[0] && write_bucket_r[0] == bucket_r[0];
+  assign forward_from_write[1] = write_r[1] && write_bucket_r[1] == bucket_r[1];
+
+  // An entry that left at the end of the step's S+1 has had its round, so it
+  // kills no way of the pair that the step judges
+  always_comb begin
+    for (int bank = 0; bank < NUM_BANKS; bank++) begin
+      for (int way = 0; way < NUM_WAYS; way++) begin
+        live_without_left[bank][way] = way_live(
+          read_valid[bank][way],
+          read_key[bank][way].instr,
+          read_key[bank][way].epoch,
+          entry_valid,
+          entry_instr,
+          entry_stale
+        );
+      end
+    end
+  end
 
   a_even_slot_spacing :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -831,7 +851,7 @@ module tio_obb_orders
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_valid |-> ##OP_OFFSET o_op_valid);
   a_op_only_after_slot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_op_valid |-> $past(
-    i_slot_valid, OP_OFFSET
+      i_slot_valid, OP_OFFSET
   ));
   a_no_slot_in_init :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_init_valid |-> !i_slot_valid);
@@ -841,15 +861,15 @@ module tio_obb_orders
   a_slot_mix :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     slot_reads_banks |-> i_slot.order_mix == mix_order_id_banks(
-    i_slot.order_id
+      i_slot.order_id
   ));
   a_move_follows_modify :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot_valid && i_slot.kind == SLOT_MOVE |->
-      s2_valid_r && s2_slot_r.kind == SLOT_MODIFY && s2_slot_r.order_id == i_slot.order_id);
+      s2_valid_r && slot_r.kind == SLOT_MODIFY && slot_r.order_id == i_slot.order_id);
   a_one_live_way_per_id :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    s2_valid_r && s2_banks_r |-> id_matches <= 1);
+    s1_valid_r && s1_banks_r |-> id_matches <= 1);
   a_epoch_forward_single :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(epoch_write_r && slot_reads_epoch));
   a_sweep_not_on_slot_tiles :
@@ -859,5 +879,24 @@ module tio_obb_orders
   a_no_slot_write_in_read_cycle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_slot_valid |-> !write_r[0] && !write_r[1] && !epoch_write_r);
+  a_judge_one_at_a_time :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(s1_valid_r && sweep_pending_r));
+  a_left_entry_kills_nothing :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    sweep_pending_r && entry_left_r != '0 |->
+      live_without_left[0] == list_live[0] && live_without_left[1] == list_live[1]);
+  a_no_leave_before_slot_judge :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) s1_valid_r |-> entry_left_r == '0);
+  a_payload_way_with_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (write_way_r[0] == '0 || write_r[0]) && (write_way_r[1] == '0 || write_r[1]));
+  a_payload_one_bank :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    write_way_r[0] == '0 || write_way_r[1] == '0);
+  a_forward_from_own_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    s1_valid_r && s1_banks_r |->
+      (read_forward[0] == (forward_from_write[0] ? write_way_r[0] : '0))
+      && (read_forward[1] == (forward_from_write[1] ? write_way_r[1] : '0)));
 
 endmodule

@@ -341,22 +341,22 @@ bind tio_obb tio_obb_top_cover u_cover (
 );
 
 bind tio_obb_orders tio_obb_orders_cover #(
-  .WIDTH($bits(bucket_t))
+  .WIDTH(NUM_WAYS)
 ) u_cover (
   .i_clk          (i_clk),
   .i_rst_n        (i_rst_n),
   .i_read_valid   (s1_valid_r && s1_banks_r),
   .i_live_count0  (4'(read_live_count[0])),
   .i_live_count1  (4'(read_live_count[1])),
-  .i_forward0     (write_r[0] && write_bucket_r[0] == s1_bucket_r[0]),
-  .i_forward1     (write_r[1] && write_bucket_r[1] == s1_bucket_r[1]),
-  .i_sweep_forward((sweep_write_r[0] && sweep_write_pair_r == s1_bucket_r[0])
-                   || (sweep_write_r[1] && sweep_write_pair_r == s1_bucket_r[1])),
-  .i_add_placed   (s2_valid_r && s2_slot_r.kind == SLOT_ADD && op_nxt.kind == OP_LEVEL),
+  .i_forward0     (write_r[0] && write_bucket_r[0] == bucket_r[0]),
+  .i_forward1     (write_r[1] && write_bucket_r[1] == bucket_r[1]),
+  .i_sweep_forward((sweep_write_r[0] && sweep_write_pair_r == bucket_r[0])
+                   || (sweep_write_r[1] && sweep_write_pair_r == bucket_r[1])),
+  .i_add_placed   (s2_valid_r && slot_r.kind == SLOT_ADD && op_nxt.kind == OP_LEVEL),
   .i_place0       (s2_place_r[0]),
   .i_place1       (s2_place_r[1]),
-  .i_bucket0      (bucket_r[0]),
-  .i_bucket1      (bucket_r[1]),
+  .i_bucket0      (valid_r[0]),
+  .i_bucket1      (valid_r[1]),
   .i_sweep_write  (sweep_write_r[0] || sweep_write_r[1])
 );
 

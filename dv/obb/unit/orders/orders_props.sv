@@ -297,7 +297,8 @@ module tio_obb_orders_props
 
   // Copies of the followed buckets, taken at the bank ports, and of the
   // epoch table. The memory sweep clears valid bits, the table's own sweep
-  // writes valid bits alone, and a slot writes the whole bucket.
+  // writes valid bits alone, and a slot writes the valid bits, the keys and
+  // the payload of the ways that it names.
   bucket_index_t   watch_bucket[  NUM_BANKS];
   tag_t            watch_tag   [  NUM_BANKS];
   way_mask_t       valid       [  NUM_BANKS];
@@ -336,9 +337,13 @@ module tio_obb_orders_props
       if (init_write && init_bucket == watch_bucket[bank]) begin
         valid_r <= '0;
       end else if (slot_write && slot_bucket == watch_bucket[bank]) begin
-        valid_r   <= g_bank[bank].u_bank.i_write_valid;
-        key_r     <= g_bank[bank].u_bank.i_write_key;
-        payload_r <= g_bank[bank].u_bank.i_write_payload;
+        valid_r <= g_bank[bank].u_bank.i_write_valid;
+        key_r   <= g_bank[bank].u_bank.i_write_key;
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          if (g_bank[bank].u_bank.i_write_way[way]) begin
+            payload_r[way] <= g_bank[bank].u_bank.i_write_payload;
+          end
+        end
       end else if (sweep_write && sweep_bucket == watch_bucket[bank]) begin
         valid_r <= g_bank[bank].u_bank.i_sweep_write_valid;
       end
@@ -357,9 +362,13 @@ module tio_obb_orders_props
         valid_r[init_bucket] <= '0;
       end
       if (slot_write) begin
-        valid_r[slot_bucket]   <= g_bank[bank].u_bank.i_write_valid;
-        key_r[slot_bucket]     <= g_bank[bank].u_bank.i_write_key;
-        payload_r[slot_bucket] <= g_bank[bank].u_bank.i_write_payload;
+        valid_r[slot_bucket] <= g_bank[bank].u_bank.i_write_valid;
+        key_r[slot_bucket]   <= g_bank[bank].u_bank.i_write_key;
+        for (int way = 0; way < NUM_WAYS; way++) begin
+          if (g_bank[bank].u_bank.i_write_way[way]) begin
+            payload_r[slot_bucket][way] <= g_bank[bank].u_bank.i_write_payload;
+          end
+        end
       end
       if (sweep_write && !(slot_write && slot_bucket == sweep_bucket)) begin
         valid_r[sweep_bucket] <= g_bank[bank].u_bank.i_sweep_write_valid;
