@@ -100,7 +100,7 @@ Hash
 
 Each bank mixes the id with four Feistel rounds on its 32-bit halves, using
 the bank's round keys from the package (``MIX_KEYS_BANK0``,
-``MIX_KEYS_BANK1``). The ingress runs the rounds when the message arrives
+``MIX_KEYS_BANK1``). The ingress runs the rounds when it registers the slot
 (``mix_order_id_banks``) and hands both banks' results over in the slot
 (``order_mix``), so the order table only folds them. The bucket is the XOR of
 the W-bit pieces of the mixed value x from bit 0 upwards, and the tag is
@@ -195,10 +195,15 @@ S+2 needs only a little of the two buckets, so S+1 keeps just that:
        for the write in S+3
    * - ``s2_found_r``
      - 77
-     - instrument, side, price and quantity of the found way
+     - instrument, side, price and quantity of the found way, zero when no
+       way was picked
    * - ``s2_found_bank_r``, ``s2_found_any_r``
      - 2
      - bank of the found way, and whether a live way has the id's tag
+   * - ``s2_tag_bank_r``
+     - 1
+     - bank whose tag goes into the payload word, the bank of the placed
+       way for an ADD and of the found way otherwise
    * - ``s2_live_r``, ``s2_match_instr_r``, ``s2_place_r``
      - 3 x 16
      - live ways, the found way of the slot's instrument, and the way for an
@@ -206,8 +211,16 @@ S+2 needs only a little of the two buckets, so S+1 keeps just that:
 
 The slot's own fields (``slot_r``, ``bucket_r``, ``tag_r``) are loaded in S
 and held through S+2, and ``valid_r`` and ``key_r`` carry the words from S+1
-to S+3. Both rely on slots starting an even number of cycles apart, at least
-two, which an assertion checks.
+to S+3. The epoch word register works like ``valid_r``. It holds the word
+read in S+1 and then the new word that a CLEAR writes in S+3. The found way's
+registers load only in S+1 and hold through S+3, where they are the order
+window's result. All of this relies on slots starting an even number of
+cycles apart, at least two, which an assertion checks.
+
+``o_op`` and ``o_order_info`` are defined only while ``o_op_valid`` and
+``o_order_done`` are high. The operation register loads in every cycle, and
+the order window's result is read from the found way's registers. The level
+book and the register unit read the two ports only in those cycles.
 
 Forwarding
 ----------
@@ -247,30 +260,31 @@ the clear list. A list entry holds:
      - Meaning
    * - ``instr``
      - Instrument
-   * - ``current``
-     - The instrument's epoch since its latest CLEAR
-   * - ``oldest``
-     - The oldest stale epoch
+   * - ``stale``
+     - Mask of the stale epochs, one bit per epoch value
    * - ``position``
      - Sweep position when the latest CLEAR updated the entry
 
-A way is dead when its instrument has an entry and the way's epoch is one of
-``oldest`` up to ``current`` - 1. A new entry starts with ``oldest`` = e and
-``current`` = e + 1. A later CLEAR of an instrument that is already on the
-list only moves ``current`` and ``position``. Since the epoch has four values,
-an entry can carry at most three stale epochs, and a fourth CLEAR would make
-``current`` equal to ``oldest``.
+A way is dead when its instrument has an entry and the way's epoch is set in
+``stale``. A new entry starts with only e set. A later CLEAR of an instrument
+that is already on the list sets its own epoch as well and moves
+``position``. The stale epochs therefore always form a run that ends just
+below the instrument's current epoch. For example, CLEARs at epochs 3, 0 and 1
+leave the mask 1011, read from epoch 3 down to epoch 0, and the current
+epoch 2. Since the
+epoch has four values, an entry can carry at most three stale epochs, and a
+fourth CLEAR would make every epoch stale.
 
 ``o_clear_ok`` is high for ``i_clear_instr`` when the instrument has an entry
-whose ``current`` + 1 is not ``oldest``, or when the instrument has none and
-an entry is free. The list has 16 entries. A CLEAR updates the list at its
+with fewer than three stale epochs, or when the instrument has none and an
+entry is free. The list has 16 entries. A CLEAR updates the list at its
 S+2, so the slot after a CLEAR already judges liveness with the new entry.
 The ingress asks in the cycle before a slot and the slot cycle itself, when
 a CLEAR in the slot before is in S+1 or S+2 and not yet in the list. The
 check counts that CLEAR as if its update had landed:
 
-* for the same instrument, an entry at ``current`` + 2 = ``oldest`` is at
-  the limit, and an instrument without an entry gets one from that CLEAR,
+* for the same instrument, an entry with two stale epochs is at the limit,
+  and an instrument without an entry gets one from that CLEAR,
 * for another instrument without an entry, two free entries are needed when
   the CLEAR in flight starts an entry of its own, one otherwise.
 
@@ -278,13 +292,16 @@ So CLEARs of different instruments go one a slot while the list has room.
 For example, with 14 entries taken, a CLEAR of a new instrument A and then
 one of a new instrument B go in consecutive slots, and a CLEAR of a third new
 instrument right behind B waits until an entry leaves. The check compares
-the head's instrument and the instrument in flight with all 16 entries, from
-registers only.
+the head's instrument with all 16 entries, from registers only. The CLEAR in
+flight needs no compare of its own. In its slot cycle it was the head, so
+the entries found then are kept in a register, together with the entry that
+a CLEAR of the same instrument just before it started at the end of that
+cycle. Entries that have left since are masked out.
 
 The liveness check compares the instrument of all 16 ways with all 16
-entries, which is 256 12-bit compares. The stale epochs of each entry are
-turned into a 4-bit mask from registered state, so the check of a way is one
-compare and one mask lookup per entry and an OR over the 16 entries. There is
+entries, which is 256 12-bit compares. Each entry keeps its stale epochs as a mask,
+so the check of a way is one compare and one mask lookup per entry and an OR
+over the 16 entries. There is
 one such check. A slot uses it in S+1 and a sweep step in S+2, and the two
 never meet because slots start an even number of cycles apart.
 
@@ -455,9 +472,11 @@ step never use the liveness check in the same cycle, no entry has just left
 in a slot's S+1, a payload word goes into one way of one bank at most and only
 with a write of that bank, the way that a bank forwards is the way that the
 slot before wrote, and a bank puts the sweep's words out only while no slot
-read word or write is on its port. In the unit and builder tests an entry
-leaves just before a sweep step's S+2 a few hundred times, and the step's
-result never depends on it.
+read word or write is on its port. In the clear list, the kept hits of the
+CLEAR in flight must equal a compare of its instrument with the entries, and
+the stale epochs of every entry must form one run of one to three epochs. In
+the unit and builder tests an entry leaves just before a sweep step's S+2 a
+few hundred times, and the step's result never depends on it.
 
 Besides random traffic it runs CLEAR storms over 24 instruments, a phase with
 one CLEAR every 512 slots that must never wait, flush and reset in the middle
@@ -558,7 +577,9 @@ Synthesis
 
 ``make synth-obb`` at the default sizes gives these counts for the unit. The
 slack is the block's worst, from the layout estimate of the summary at the
-slow corner, and lies in the order table in every build.
+slow corner. In the last two builds that path lies in the level book, while
+the worst path of the written netlist, before layout buffers its fan-out,
+lies in the order table.
 
 .. list-table::
    :header-rows: 1
@@ -579,6 +600,10 @@ slow corner, and lies in the order table in every build.
      - 20,994
      - 257
      - 13 ps
+   * - Stale epochs as masks, no holds on the output registers
+     - 20,578
+     - 257
+     - 2 ps
 
 Most of the cells saved were the two 16-to-1 selects of the whole bucket in
 each bank (slot and sweep) and the choice of write data in every tile. The
@@ -594,3 +619,15 @@ every cycle without a hold, the slot's fields are held from S to S+2 in one
 register, and the tiles of the valid and key memories take their address
 from two buses. The worst path runs from the write enable of a bank to the
 address of a key tile.
+
+The fourth build saves about 400 cells. The clear list keeps each entry's
+stale epochs as a mask instead of the current and oldest epoch, which removes
+the subtractions in front of the liveness check. The CLEAR in flight reuses
+the hits of its own slot cycle instead of a second compare with every entry,
+and the retire pipeline is one stage shorter. The operation register and
+the epoch word register load without a hold, and the order window's result
+comes from the found way's registers, so ``order_info_r`` is gone. Three
+other changes made the unit larger and were left out: taking the payload
+tile inside the found way's select, keeping the tile selects of the banks as
+indices, and comparing the read bucket with the slot's register instead of a
+copy in each bank.

@@ -14,8 +14,10 @@ module tio_obb_clear_list
   input logic i_flush,
 
   // CLEAR permission for the instrument at the head of the ingress, with the
-  // CLEAR of i_busy_instr in flight while i_clear_busy is high
+  // CLEAR of i_busy_instr in flight while i_clear_busy is high. A CLEAR slot
+  // (i_clear_start) always carries i_clear_instr.
   input  instr_t i_clear_instr,
+  input  logic   i_clear_start,
   input  logic   i_clear_busy,
   input  instr_t i_busy_instr,
   output logic   o_clear_ok,
@@ -49,12 +51,13 @@ module tio_obb_clear_list
   typedef logic [BUCKET_BITS-1:0] position_t;
   typedef logic [EPOCHS-1:0] epoch_mask_t;
 
+  // The stale epochs are kept as a mask. They always form a run of one to
+  // three epochs that ends just below the instrument's current epoch.
   typedef struct packed {
-    logic      valid;
-    instr_t    instr;
-    epoch_t    current;
-    epoch_t    oldest;
-    position_t position;
+    logic        valid;
+    instr_t      instr;
+    epoch_mask_t stale;
+    position_t   position;
   } entry_t;
 
   entry_t      [CLEAR_LIST_DEPTH-1:0] entry_r;
@@ -62,6 +65,7 @@ module tio_obb_clear_list
   position_t                          position_r;
   position_t                          position_nxt;
   logic                               step_r;
+  logic                               step_judged_r;
   logic        [          WAIT_W-1:0] wait_r;
   logic        [          WAIT_W-1:0] wait_nxt;
   logic                               sweep_req_r;
@@ -72,32 +76,43 @@ module tio_obb_clear_list
   logic        [CLEAR_LIST_DEPTH-1:0] at_limit;
   logic        [CLEAR_LIST_DEPTH-1:0] at_limit_after;
   logic        [CLEAR_LIST_DEPTH-1:0] busy_hit;
+  logic        [CLEAR_LIST_DEPTH-1:0] busy_hit_r;
+  logic        [CLEAR_LIST_DEPTH-1:0] update_new;
   logic        [CLEAR_LIST_DEPTH-1:0] free_mask;
   logic                               two_free;
   logic                               busy_same;
   logic                               busy_takes_entry;
   logic        [CLEAR_LIST_DEPTH-1:0] round_done;
   logic        [CLEAR_LIST_DEPTH-1:0] retire;
-  logic        [CLEAR_LIST_DEPTH-1:0] retire_wait_r    [2];
+  logic        [CLEAR_LIST_DEPTH-1:0] retire_wait_r;
   logic                               list_full;
   logic        [         ENTRY_W-1:0] free_entry;
-  epoch_mask_t                        update_current;
+  epoch_mask_t                        update_epoch;
+  logic        [CLEAR_LIST_DEPTH-1:0] update_fits;
 
-  // Entry views
+  // Entry views. The CLEAR in flight found its entries in its own slot cycle,
+  // when it was the instrument asked for, so its hits need no compare of
+  // their own. An entry that its predecessor started at the end of that cycle
+  // counts as well, and one that has left since does not.
   always_comb begin
     for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
       o_entry_valid[entry] = entry_r[entry].valid;
       o_entry_instr[entry] = entry_r[entry].instr;
-      for (int epoch = 0; epoch < EPOCHS; epoch++) begin
-        o_entry_stale[entry][epoch] =
-            (EPOCH_W'(epoch) - entry_r[entry].oldest)
-            < (entry_r[entry].current - entry_r[entry].oldest);
-      end
-      at_limit[entry] = entry_r[entry].current + 1'b1 == entry_r[entry].oldest;
-      at_limit_after[entry] = entry_r[entry].current + EPOCH_W'(2) == entry_r[entry].oldest;
+      o_entry_stale[entry] = entry_r[entry].stale;
+      at_limit[entry] = $countones(entry_r[entry].stale) == 3;
+      at_limit_after[entry] = $countones(entry_r[entry].stale) == 2;
       query_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_clear_instr;
-      busy_hit[entry] = entry_r[entry].valid && entry_r[entry].instr == i_busy_instr;
+      busy_hit[entry] = entry_r[entry].valid && busy_hit_r[entry];
       update_hit[entry] = busy_hit[entry];
+    end
+  end
+
+  assign update_new = (i_update && !(|update_hit) && !list_full) ?
+      CLEAR_LIST_DEPTH'(1) << free_entry : '0;
+
+  always_ff @(posedge i_clk) begin
+    if (i_clear_start) begin
+      busy_hit_r <= query_hit | (busy_same ? update_new : '0);
     end
   end
 
@@ -139,18 +154,21 @@ module tio_obb_clear_list
   // Retire after a full round. The step that read the pair just before an
   // entry's position has judged the last pair of its round in S+2, and the
   // entry leaves after that step's write-back in S+3. A CLEAR of the
-  // instrument in between restarts the entry instead. In the cycle after a
-  // step the position already points past the step's pair.
+  // instrument in S+2 restarts the entry instead. From S+1 to S+2 the
+  // position already points past the step's pair.
   always_comb begin
     for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
-      round_done[entry] = step_r && entry_r[entry].valid && entry_r[entry].position == position_r;
-      retire[entry] = retire_wait_r[1][entry];
+      round_done[entry] = step_judged_r && entry_r[entry].valid
+          && entry_r[entry].position == position_r;
+      retire[entry] = retire_wait_r[entry];
     end
   end
 
   assign o_entry_left = retire;
 
   // List update
+  assign update_epoch = epoch_mask_t'(1) << i_update_epoch;
+
   always_comb begin
     entry_nxt = entry_r;
     for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
@@ -163,15 +181,14 @@ module tio_obb_clear_list
         for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
           if (update_hit[entry]) begin
             entry_nxt[entry].valid = 1'b1;
-            entry_nxt[entry].current = i_update_epoch + 1'b1;
+            entry_nxt[entry].stale = entry_r[entry].stale | update_epoch;
             entry_nxt[entry].position = position_r;
           end
         end
       end else if (!list_full) begin
         entry_nxt[free_entry].valid = 1'b1;
         entry_nxt[free_entry].instr = i_update_instr;
-        entry_nxt[free_entry].oldest = i_update_epoch;
-        entry_nxt[free_entry].current = i_update_epoch + 1'b1;
+        entry_nxt[free_entry].stale = update_epoch;
         entry_nxt[free_entry].position = position_r;
       end
     end
@@ -206,28 +223,26 @@ module tio_obb_clear_list
       end
       position_r <= '0;
       step_r <= 1'b0;
-      retire_wait_r[0] <= '0;
-      retire_wait_r[1] <= '0;
+      step_judged_r <= 1'b0;
+      retire_wait_r <= '0;
       wait_r <= '0;
       sweep_req_r <= 1'b0;
     end else begin
       entry_r <= entry_nxt;
       position_r <= position_nxt;
       step_r <= i_step;
-      retire_wait_r[0] <= round_done;
-      retire_wait_r[1] <= retire_wait_r[0] & ~(i_update ? update_hit : '0);
+      step_judged_r <= step_r;
+      retire_wait_r <= round_done & ~(i_update ? update_hit : '0);
       wait_r <= wait_nxt;
       sweep_req_r <= sweep_req_nxt;
     end
   end
 
-  // Current epoch of the entry that a CLEAR updates, for the assertions
+  // The epoch that a CLEAR steps must follow the entry's stale run
   always_comb begin
-    update_current = '0;
     for (int entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin
-      if (update_hit[entry]) begin
-        update_current |= epoch_mask_t'(1) << entry_r[entry].current;
-      end
+      update_fits[entry] = !entry_r[entry].stale[i_update_epoch]
+          && entry_r[entry].stale[i_update_epoch-1'b1];
     end
   end
 
@@ -242,9 +257,20 @@ module tio_obb_clear_list
   end
 
   for (genvar entry = 0; entry < CLEAR_LIST_DEPTH; entry++) begin : g_entry
+    epoch_mask_t run_starts;
+    logic        one_run;
+
+    assign run_starts = entry_r[entry].stale
+        & ~{entry_r[entry].stale[EPOCHS-2:0], entry_r[entry].stale[EPOCHS-1]};
+    assign one_run = run_starts != 0 && (run_starts & (run_starts - 1'b1)) == 0;
+
     a_stale_epochs_bounded :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      entry_r[entry].valid |-> entry_r[entry].current != entry_r[entry].oldest);
+      entry_r[entry].valid |-> entry_r[entry].stale != '1 && one_run);
+    a_busy_hit_listed :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_clear_busy |-> busy_hit[entry]
+        == (entry_r[entry].valid && entry_r[entry].instr == i_busy_instr));
   end
 
   a_update_was_busy :
@@ -258,7 +284,7 @@ module tio_obb_clear_list
     i_update |-> !(|(update_hit & at_limit)));
   a_update_epoch_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_update |-> update_current == '0 || update_current == (epoch_mask_t'(1) << i_update_epoch));
+    i_update |-> !(|(update_hit & ~update_fits)));
   a_update_not_with_step_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_update && (step_r || |retire)));
   a_step_in_slot :

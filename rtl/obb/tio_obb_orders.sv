@@ -181,6 +181,7 @@ module tio_obb_orders
   logic                                     s2_found_bank_r;
   found_t                                   s2_found_r;
   logic                                     s2_table_full_r;
+  logic                                     s2_tag_bank_r;
 
   // Valid and key words. Each register holds the read word from S+1 to S+2
   // and the new word from S+2 to the write in S+3, which the two-cycle slot
@@ -216,7 +217,6 @@ module tio_obb_orders
   epoch_word_t                              epoch_word;
   logic                                     epoch_write_r;
   epoch_addr_t                              epoch_write_addr_r;
-  epoch_word_t                              epoch_write_data_r;
   logic                                     epoch_write_nxt;
   epoch_word_t                              epoch_write_data_nxt;
   logic                                     epoch_init_hit;
@@ -267,7 +267,6 @@ module tio_obb_orders
   logic                                     found;
   op_t                                      op_nxt;
   logic            [NUM_ORDER_COUNTERS-1:0] count_nxt;
-  order_info_t                              order_info_nxt;
 
   // Modify result for the MOVE slot
   logic                                     move_found_r;
@@ -282,7 +281,6 @@ module tio_obb_orders
   op_t                                      op_r;
   logic            [NUM_ORDER_COUNTERS-1:0] count_r;
   logic                                     order_done_r;
-  order_info_t                              order_info_r;
 
   // Stage S: bucket, tag and reads
   assign slot_stage = '{
@@ -381,7 +379,7 @@ module tio_obb_orders
     epoch_ram_en = 1'b0;
     epoch_ram_we = 1'b0;
     epoch_ram_addr = epoch_addr_t'(i_slot.instr >> EPOCH_SEL_W);
-    epoch_ram_wdata = epoch_write_data_r;
+    epoch_ram_wdata = s2_epoch_word_r;
     if (epoch_init_hit) begin
       epoch_ram_en = 1'b1;
       epoch_ram_we = 1'b1;
@@ -409,7 +407,7 @@ module tio_obb_orders
   );
 
   assign epoch_word = (epoch_write_r && epoch_write_addr_r == epoch_addr_r) ?
-      epoch_write_data_r : epoch_ram_rdata;
+      s2_epoch_word_r : epoch_ram_rdata;
 
   // Liveness. A way of the slot's own instrument also needs the instrument's
   // current epoch, whatever the list holds.
@@ -499,12 +497,19 @@ module tio_obb_orders
       s2_valid_r <= s1_valid_r;
       s2_banks_r <= s1_banks_r;
     end
-    s2_epoch_word_r <= epoch_word;
+    // The epoch word takes the new word in S+2 for the write in S+3, like the
+    // valid and key words
+    s2_epoch_word_r <= s1_valid_r ? epoch_word : epoch_write_data_nxt;
     s2_table_full_r <= read_live_count[read_insert_bank] == way_count_t'(NUM_WAYS);
+    s2_tag_bank_r <= (slot_r.kind == SLOT_ADD) ? read_insert_bank : |read_pick[1];
     s2_epoch_r <= epoch_now;
-    s2_found_any_r <= |{read_match_any[1], read_match_any[0]};
-    s2_found_bank_r <= |read_pick[1];
-    s2_found_r <= read_found;
+    // The found way holds until S+3, where it is the order window's result.
+    // Its fields are zero when no way was picked.
+    if (s1_valid_r) begin
+      s2_found_any_r  <= |{read_match_any[1], read_match_any[0]};
+      s2_found_bank_r <= |read_pick[1];
+      s2_found_r      <= read_found;
+    end
     for (int bank = 0; bank < NUM_BANKS; bank++) begin
       for (int way = 0; way < NUM_WAYS; way++) begin
         s2_live_r[bank][way] <= read_live[bank][way];
@@ -530,7 +535,6 @@ module tio_obb_orders
     op.instr = slot_r.instr;
     op.seq = slot_r.seq;
     count_nxt = '0;
-    order_info_nxt = '0;
     move_found_nxt = move_found_r;
     move_side_nxt = move_side_r;
     move_price_nxt = move_price_r;
@@ -540,7 +544,7 @@ module tio_obb_orders
 
     // A changed way keeps its tag and side
     write_payload_nxt = '{
-        tag: tag_r[s2_found_bank_r],
+        tag: tag_r[s2_tag_bank_r],
         side: s2_found_r.side,
         price: slot_r.price,
         qty: slot_r.qty
@@ -551,7 +555,6 @@ module tio_obb_orders
 
     case (slot_r.kind)
       SLOT_ADD: begin
-        write_payload_nxt.tag  = tag_r[|s2_place_r[1]];
         write_payload_nxt.side = slot_r.side;
         if (s2_found_any_r) begin
           op.kind = OP_MARK;
@@ -650,14 +653,6 @@ module tio_obb_orders
       default: begin
         op.kind = OP_MAINT;
         op.book = slot_r.book;
-        if (slot_r.order && s2_found_any_r) begin
-          order_info_nxt.found = 1'b1;
-          order_info_nxt.bank  = s2_found_bank_r;
-          order_info_nxt.side  = s2_found_r.side;
-          order_info_nxt.instr = s2_found_r.instr;
-          order_info_nxt.price = s2_found_r.price;
-          order_info_nxt.qty   = s2_found_r.qty;
-        end
       end
     endcase
     op_nxt = op;
@@ -707,12 +702,8 @@ module tio_obb_orders
       write_bucket_r[bank] <= bucket_r[bank];
     end
     epoch_write_addr_r <= epoch_addr_r;
-    epoch_write_data_r <= epoch_write_data_nxt;
     write_payload_r <= write_payload_nxt;
-    if (s2_valid_r) begin
-      op_r <= op_nxt;
-      order_info_r <= order_info_nxt;
-    end
+    op_r <= op_nxt;
   end
 
   always_ff @(posedge i_clk) begin
@@ -749,7 +740,14 @@ module tio_obb_orders
   assign o_op = op_r;
   assign o_count = count_r;
   assign o_order_done = order_done_r;
-  assign o_order_info = order_info_r;
+  assign o_order_info = '{
+          found: s2_found_any_r,
+          bank: s2_found_bank_r,
+          side: s2_found_r.side,
+          instr: s2_found_r.instr,
+          price: s2_found_r.price,
+          qty: s2_found_r.qty
+      };
 
   // Clear list and sweep position
   assign clear_update = s2_valid_r && slot_r.kind == SLOT_CLEAR;
@@ -761,6 +759,7 @@ module tio_obb_orders
     .i_rst_n       (i_rst_n),
     .i_flush       (i_flush),
     .i_clear_instr (i_clear_instr),
+    .i_clear_start (i_slot_valid && i_slot.kind == SLOT_CLEAR),
     .i_clear_busy  (clear_busy),
     .i_busy_instr  (clear_busy_instr),
     .o_clear_ok    (o_clear_ok),

@@ -366,7 +366,7 @@ bind tio_obb_clear_list tio_obb_clear_list_cover u_cover (
   .i_full           (list_full),
   .i_update         (i_update),
   .i_update_listed  (|update_hit),
-  .i_update_at_leave(|(retire_wait_r[0] & update_hit))
+  .i_update_at_leave(|(round_done & update_hit))
 );
 
 bind tio_obb_row_update tio_obb_row_update_cover u_cover (

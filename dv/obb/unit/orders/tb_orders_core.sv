@@ -622,8 +622,7 @@ module tb_orders_core
       end else begin
         if (dut.u_clear_list.entry_r[entry].instr == instr) begin
           listed = 1'b1;
-          limit = epoch_t'(dut.u_clear_list.entry_r[entry].current + (busy_same ? 2 : 1))
-              == dut.u_clear_list.entry_r[entry].oldest;
+          limit = $countones(dut.u_clear_list.entry_r[entry].stale) == (busy_same ? 2 : 3);
         end
         if (last_was_clear && dut.u_clear_list.entry_r[entry].instr == last_clear_instr) begin
           busy_listed = 1'b1;
