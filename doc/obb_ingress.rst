@@ -73,6 +73,12 @@ PUBLISH, a CLEAR_ALL flag, ``i_s_tlast`` and the message fields. ``INSTR`` is
 kept in its low 12 bits, which is enough because a message that passes the
 check has a smaller instrument.
 
+The buffer does not keep the hash mix of the order id. The scheduler mixes
+the head's id (``mix_order_id_banks``) when it registers a message slot, and
+the request's id when it registers a maintenance slot, so ``order_mix``
+always matches the slot's ``order_id``. Mixing at the head instead of at the
+port saves the 128 flops of the mix in each buffer entry.
+
 Slots
 -----
 

@@ -37,7 +37,11 @@ instead and the access answers one cycle later. ``PREADY`` is low while
    * - Writes to ``BOOK_SEL`` and ``ORDER_ID_HI``
      - until the window is filled, see Windows
 
-A read returns the register's value in the setup cycle. Writes to ``CTRL``
+A read returns the register's value in the setup cycle. A counter read is
+the one exception to registered read data. Its value comes from the counter
+memory in the first access cycle, and the read data register takes it at the
+end of that cycle, so ``o_prdata`` holds it after the access like any other
+read. Writes to ``CTRL``
 and ``ORDER_ID_LO`` take effect in the completing cycle, when APB still holds
 the address and data. ``BOOK_SEL`` and ``ORDER_ID_HI`` are written in the
 setup cycle instead, because the request that follows carries the new value.
@@ -113,21 +117,35 @@ the request. The master must start the write again.
 Counters
 --------
 
-The 17 counters are 32-bit registers. Each bit of ``i_count`` adds one to the
-counter of the same index at the end of its cycle, and the count wraps.
-``RECOVERY_OVERFLOW`` is the exception. Its bit of ``i_count`` is always low,
-and we count a post try that finds the FIFO full here instead (see Recovery
-FIFO below). A
-counter read returns the count in its setup cycle, so it includes every pulse
-up to the cycle before. ``EVENTS`` pulses arrive one cycle after their beat
-is taken, so such a read counts the beats taken up to two cycles before
-setup. Counters keep their values through a CLEAR_ALL and clear only at
-reset.
+The 17 counters are 32 bits wide and wrap. Each bit of ``i_count`` adds one
+to the counter of the same index at the end of its cycle. ``RECOVERY_OVERFLOW``
+is the exception. Its bit of ``i_count`` is always low, and we count a post
+try that finds the FIFO full here instead (see Recovery FIFO below). A counter
+read returns the count in its setup cycle, so it includes every pulse up to
+the cycle before. ``EVENTS`` pulses arrive one cycle after their beat is
+taken, so such a read counts the beats taken up to two cycles before setup.
+Counters keep their values through a CLEAR_ALL and clear only at reset.
 
-We keep the counts in flops rather than in a register-file macro with a
-flush scheme, as the trigger does. The 544 flops and their incrementers take
-about 340 um², some 60 % of this unit's area but small against the builder's
-memories, and every read is exact.
+The counts live in the counter unit (``tio_obb_counters``), which keeps each
+count as a row of a 32x46 register-file macro plus a 6-bit pre-count in
+flops. Events add to the pre-counts. In every cycle out of reset one counter
+is flushed: its row is read, its pre-count is taken and cleared, and in the
+next cycle the row plus the pre-count is written back. The flushes go round
+robin over the 17 counters. A counter read takes the flush of its setup cycle
+for its own counter, and the sum of the next cycle is the read data, so the
+value is exact. If that counter's previous flush is still waiting for its
+write, the read cancels the write and adds its pre-count to the new flush,
+because the row read in the setup cycle would miss that write.
+
+A read can start every second cycle and holds the round robin for a cycle,
+so a round takes at most 34 cycles and a pre-count carries at most 35 cycles
+of events. Every counter can count once a cycle (``MALFORMED`` and ``EVENTS``
+do), so the pre-counts are 6 bits for every counter, and an assertion checks
+that none of them overflows.
+
+Every row has a written bit, cleared at reset and set by the row's first
+write-back. A row that has not been written reads as 0, so the counters read
+0 from the first cycle after reset and need no sweep of the macro.
 
 Recovery FIFO
 -------------
@@ -163,20 +181,18 @@ last entry in setup cycle s drops ``o_irq`` in s+2.
 Size and timing
 ---------------
 
-We synthesized the unit alone at the slow corner, with every input arriving
-1,000 ps after the clock and every output due 1,000 ps before the next one.
+The figures come from the synthesis of the whole builder at the slow corner
+(``make synth-obb``). The unit holds one fakeregfile_32x46 macro. Its worst
+path ends at ``o_prdata`` and starts at the macro's read data, through the
+32-bit adder of the counter unit, with 67 ps of slack in the layout estimate.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cells
-     - Registers
-     - Area
-     - Worst slack
-   * - 4,138
-     - 955
-     - 572 um²
-     - 228 ps
+   * - Standard cells
+     - Macros
+   * - 2,543
+     - 1
 
 Ports
 -----
@@ -248,10 +264,20 @@ Registers
      - 79
      - 0
      - Order window
-   * - ``count_r``
-     - 17 x 32
+   * - ``pre_count_r``
+     - 17 x 6
      - 0
-     - Counters
+     - Pre-counts, in the counter unit
+   * - ``written_r``
+     - 17
+     - 0
+     - Counter rows written since reset, in the counter unit
+   * - ``next_r``, ``f1_flush_r``, ``f1_sel_r``, ``f1_pre_r``,
+       ``f1_written_r``
+     - 5, 1, 5, 6, 1
+     - 0, 0, none, none, none
+     - Round-robin pointer and the flush waiting for its write-back, in the
+       counter unit
    * - ``recovery_r``
      - 16 x 12
      - none
@@ -268,6 +294,11 @@ Registers
      - 1, 1, 1, 32
      - 0
      - Transfer in progress and its registered response
+   * - ``counter_read_r``
+     - 1
+     - 0
+     - First access cycle of a counter read, which selects the counter
+       memory's sum for ``o_prdata``
    * - ``write_ok_r``
      - 1
      - 0
@@ -291,4 +322,7 @@ two to four cycles for every access but a window write, the recovery FIFO
 level within 0 to 16, a post only with room and never with a flush, and the
 window handshakes: issued only while requested, done only after issued, the
 request and its fields held until issued, one window at a time and only
-inside a transfer, and a book word index below 49.
+inside a transfer, and a book word index below 49. The counter unit checks
+that no pre-count overflows, that reads are at least two cycles apart, that
+a merged flush fits its pre-count and that the round robin never flushes the
+row being written.

@@ -1,9 +1,10 @@
 // APB4 register unit of the order-book builder.
 // An access is decoded in its setup cycle and most registers answer in the
-// first access cycle. Book window reads take one wait state, because the word
-// index goes to the level book from a flop and the data comes back in that
-// cycle. BOOK_SEL and ORDER_ID_HI writes raise a request to the ingress and
-// complete when the level book or the order table has filled its window.
+// first access cycle. A counter read is answered from the counter memory in
+// that cycle and then held in the read data register. Book window reads take
+// one wait state, because the word index goes to the level book from a flop
+// and the data comes back in that cycle. BOOK_SEL and ORDER_ID_HI writes raise
+// a request and complete when the level book or the order table has filled it.
 module tio_obb_csr
   import tio_obb_pkg::*;
 #(
@@ -158,7 +159,6 @@ module tio_obb_csr
   logic            book_loaded_r;
   order_id_t       order_id_r;
   order_info_t     order_info_r;
-  data_t           count_r          [  NUM_COUNTERS];
 
   instr_t          recovery_r       [RECOVERY_DEPTH];
   recovery_ptr_t   recovery_rd_r;
@@ -168,16 +168,6 @@ module tio_obb_csr
 
   // Read mux
   data_t           read_data;
-  data_t           counter_word;
-
-  always_comb begin
-    counter_word = '0;
-    for (int i = 0; i < NUM_COUNTERS; i++) begin
-      if (counter_index == counter_index_t'(i)) begin
-        counter_word = count_r[i];
-      end
-    end
-  end
 
   always_comb begin
     read_data = '0;
@@ -194,9 +184,6 @@ module tio_obb_csr
     if (sel_recovery && (recovery_level_r != '0)) begin
       read_data[RECOVERY_INSTR_LSB+:INSTR_W] = recovery_r[recovery_rd_r];
       read_data[RECOVERY_VALID_BIT] = 1'b1;
-    end
-    if (sel_counter) begin
-      read_data = counter_word;
     end
     if (sel_book_sel) begin
       read_data[BOOK_SEL_INSTR_LSB+:INSTR_W] = book_instr_r;
@@ -228,12 +215,14 @@ module tio_obb_csr
   logic book_read;
   logic book_write;
   logic order_write;
+  logic counter_read;
 
   assign book_instr_bad = 32'(i_pwdata[BOOK_SEL_INSTR_LSB+:INSTR_W]) >= INSTRUMENTS;
   assign access_error = !defined || (i_pwrite && (!writable || (sel_book_sel && book_instr_bad)));
   assign book_read = !i_pwrite && (sel_book_info || sel_book_level);
   assign book_write = i_pwrite && sel_book_sel && !book_instr_bad;
   assign order_write = i_pwrite && sel_order_id_hi;
+  assign counter_read = !i_pwrite && sel_counter;
 
   // Transfer control
   // A transfer is decoded in the first cycle that PSEL is seen without one in
@@ -249,6 +238,8 @@ module tio_obb_csr
   logic       book_wait_r;
   logic       order_req_r;
   logic       order_wait_r;
+  logic       counter_read_r;
+  data_t      counter_data;
 
   logic       decode;
   logic       done;
@@ -281,6 +272,7 @@ module tio_obb_csr
       book_wait_r <= 1'b0;
       order_req_r <= 1'b0;
       order_wait_r <= 1'b0;
+      counter_read_r <= 1'b0;
     end else if (decode) begin
       active_r <= 1'b1;
       pready_r <= !book_read && !book_write && !order_write;
@@ -291,7 +283,12 @@ module tio_obb_csr
       book_word_r <= book_word;
       book_req_r <= book_write;
       order_req_r <= order_write;
+      counter_read_r <= counter_read;
     end else begin
+      counter_read_r <= 1'b0;
+      if (counter_read_r) begin
+        prdata_r <= counter_data;
+      end
       if (book_read_r) begin
         book_read_r <= 1'b0;
         pready_r <= 1'b1;
@@ -324,7 +321,7 @@ module tio_obb_csr
 
   assign o_pready = pready_r && i_rst_n;
   assign o_pslverr = pslverr_r && o_pready;
-  assign o_prdata = prdata_r;
+  assign o_prdata = counter_read_r ? counter_data : prdata_r;
 
   // Window requests
   assign o_book_req = book_req_r;
@@ -378,15 +375,14 @@ module tio_obb_csr
     count_pulse[CNT_RECOVERY_OVERFLOW] = i_post_try && !o_post_room;
   end
 
-  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        count_r[i] <= '0;
-      end else if (count_pulse[i]) begin
-        count_r[i] <= count_r[i] + data_t'(1);
-      end
-    end
-  end
+  tio_obb_counters u_counters (
+    .i_clk      (i_clk),
+    .i_rst_n    (i_rst_n),
+    .i_count    (count_pulse),
+    .i_read     (decode && counter_read),
+    .i_read_sel (counter_index),
+    .o_read_data(counter_data)
+  );
 
   // Recovery FIFO
   // A read samples and pops the head in its setup cycle. A post in the same

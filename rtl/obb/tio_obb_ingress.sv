@@ -77,7 +77,6 @@ module tio_obb_ingress
     instr_t     instr;
     seq_t       seq;
     order_id_t  order_id;
-    order_mix_t order_mix;
     price_t     price;
     qty_t       qty;
   } message_t;
@@ -216,7 +215,6 @@ module tio_obb_ingress
     in_message.instr     = in_instr[INSTR_W-1:0];
     in_message.seq       = i_s_tdata[MSG_SEQ_LSB+:SEQ_W];
     in_message.order_id  = i_s_tdata[MSG_ORDER_ID_LSB+:ORDER_ID_W];
-    in_message.order_mix = mix_order_id_banks(i_s_tdata[MSG_ORDER_ID_LSB+:ORDER_ID_W]);
     in_message.price     = i_s_tdata[MSG_PRICE_LSB+:PRICE_W];
     in_message.qty       = in_qty;
   end
@@ -326,6 +324,12 @@ module tio_obb_ingress
   end
 
   // Slot
+  // The id mix of a message is taken from the buffer head rather than at the
+  // port, so that the buffer does not carry it.
+  order_mix_t head_mix;
+
+  assign head_mix = mix_order_id_banks(head.order_id);
+
   always_comb begin
     slot_nxt = '0;
     if (second_r) begin
@@ -336,7 +340,7 @@ module tio_obb_ingress
       slot_nxt.instr    = head.instr;
       slot_nxt.seq      = head.seq;
       slot_nxt.order_id = head.order_id;
-      slot_nxt.order_mix = head.order_mix;
+      slot_nxt.order_mix = head_mix;
       slot_nxt.price    = head.price;
       slot_nxt.qty      = head.qty;
     end else if (first_go) begin
@@ -347,7 +351,7 @@ module tio_obb_ingress
       slot_nxt.instr    = head.instr;
       slot_nxt.seq      = head.seq;
       slot_nxt.order_id = head.order_id;
-      slot_nxt.order_mix = head.order_mix;
+      slot_nxt.order_mix = head_mix;
       slot_nxt.price    = head.price;
       slot_nxt.qty      = head.qty;
     end else begin

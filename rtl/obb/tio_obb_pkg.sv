@@ -190,7 +190,7 @@ package tio_obb_pkg;
   } result_t;
 
   // Order id mix of one bank, four Feistel rounds on the id's halves. The
-  // ingress runs it when a message arrives, and the slot carries both banks'
+  // ingress runs it when it registers a slot, and the slot carries both banks'
   // results, so that the order table's first cycle starts from registers.
   function automatic logic [31:0] mix_round(input logic [31:0] value);
     return ({value[30:0], value[31]} & {value[23:0], value[31:24]}) ^ {value[29:0], value[31:30]};
