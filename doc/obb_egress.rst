@@ -6,8 +6,8 @@ builder's level event stream. Results arrive in message order, at most one
 every two cycles, and each can carry one event, one side of a publish, the end
 of a packet, or nothing at all. The newest event of a packet waits in a hold
 register, because only the packet's next result can tell whether it closes the
-packet. Events that are settled move into a FIFO, and the FIFO's head feeds
-the output register that drives the stream port. A publish travels through
+packet. Events that are settled move into a FIFO in a register-file macro, and
+the FIFO's head feeds the output register that drives the stream port. A publish travels through
 the FIFO as one entry and is spread into sixteen events at the head. The
 stream rules are in the Tioga-OBB interface specification, section Level
 events, and the unit's place in the pipeline is in the Tioga-OBB design,
@@ -79,10 +79,13 @@ holds no result.
 FIFO and output register
 ------------------------
 
-The FIFO holds ``EGRESS_CREDITS`` (12) items in flops, with a read and a write
-pointer and a fill count. The output register holds one event, its ``SEQ``
-and ``TLAST``, and a flag that says whether the event is the final one of its
-item. ``o_m_tdata`` is assembled from these
+The FIFO holds ``EGRESS_CREDITS`` (12) items, with a read and a write pointer
+and a fill count. The items are kept in a memory with one read and one write
+port (``u_fifo``, two 32x46 register-file macros side by side for the 89 bits
+of an item), and the oldest item is kept ready at the FIFO head, so that it
+can leave in the cycle after it was pushed. The output register holds one
+event, its ``SEQ`` and ``TLAST``, and a flag that says whether the event is
+the final one of its item. ``o_m_tdata`` is assembled from these
 flops with every unlisted bit at zero, and ``o_m_tlast`` is a flop.
 ``o_m_tvalid`` is its flop ANDed with ``i_rst_n``, so it is low from the first
 cycle of a reset.
@@ -94,6 +97,34 @@ cycle is loaded straight into the output register instead of into the FIFO.
 Publish items go through the FIFO, except that a held publish item sends its
 first fifteen events from the hold register while the FIFO is empty (see
 Publish).
+
+FIFO head
+~~~~~~~~~
+
+The memory has a read latency of one cycle, and a read of the address being
+written in the same cycle returns undefined data. We therefore write every
+pushed item to the memory and take the head from one of two places, chosen by
+``head_read_r``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cycle of the push or pop
+     - Next head
+   * - Push into an empty FIFO, or push while the only item pops
+     - The pushed item, loaded into ``head_r``
+   * - Pop with two or more items
+     - The item behind the head, read from the memory in the pop cycle and
+       held on the memory's read data until the next read
+   * - Anything else
+     - Unchanged
+
+The item that a pop reads was written at least one cycle before, and the
+write of the same cycle, if any, goes to the place after the last item, so
+the read never meets the write. For example, with three items at places 4, 5
+and 6 and a push into place 7, a pop reads place 5 while place 7 is written.
+The item at the head is also in the memory, but that copy is never read.
 
 Latency
 ~~~~~~~
@@ -156,36 +187,25 @@ moved to the output register.
 Reset
 -----
 
-The hold, FIFO and output control flops, the publish level and the credit,
-publish end and event count outputs are reset. The item payloads, the publish
-buffers and the output event fields are not, because they are only read
-behind a valid flag or a fill count. Results and events in the unit at the
+The hold, FIFO and output control flops, ``head_read_r``, the publish level
+and the credit, publish end and event count outputs are reset. The item
+payloads (the hold register, ``head_r`` and the memory), the publish buffers
+and the output event fields are not, because they are only read behind a
+valid flag or a fill count. Results and events in the unit at the
 reset are lost, as the specification says.
 
 Size and timing
 ---------------
 
-We synthesized the unit alone at the slow corner, with every input arriving
-1,000 ps after the clock and every output due 1,000 ps before the next one.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Cells
-     - Registers
-     - Area
-     - Worst slack
-   * - 7,208
-     - 1,917
-     - 1,045 um²
-     - 76 ps
-
-The registers are mostly the FIFO (12 x 89 bits) and the publish buffers.
-Level 15 of each buffer is never read, because it travels in the item, and
-synthesis removes it. The worst paths run from ``i_res`` through the hold
-decision to the FIFO's fill count and write data. They have about 1.4 ns of
-logic, so they meet the clock as long as the level book drives its result
-from flops.
+In the builder's synthesis at the default sizes (``make synth``) the egress
+takes 3,648 standard cells and two ``fakeregfile_32x46`` macros, which hold
+the item FIFO side by side. Before the FIFO moved into the register file it
+took 7,170 cells, most of them the 12 x 89 FIFO flops and their selects. The
+registers left are mostly the publish buffers. Level 15 of each buffer is
+never read, because it travels in the item, and synthesis removes it. The
+worst paths run from ``i_res`` through the hold decision to the FIFO head and
+write data, so they meet the clock as long as the level book drives its
+result from flops.
 
 Ports
 -----
@@ -232,10 +252,15 @@ Registers
      - 89
      - none
      - Held item
-   * - ``fifo_r``
+   * - ``u_fifo``
      - 12 x 89
      - none
-     - Item FIFO
+     - Item FIFO, a one-read one-write register file
+   * - ``head_r``, ``head_read_r``
+     - 89, 1
+     - none, 0
+     - FIFO head taken at a push, and whether the head comes from the
+       register file's read data instead
    * - ``rd_ptr_r``, ``wr_ptr_r``, ``fill_r``
      - 4 each
      - 0
@@ -267,7 +292,8 @@ Assertions
 The module ends with concurrent assertions for the stream handshake (a valid
 event, its data and ``TLAST`` hold until taken), results at least two cycles
 apart and never both an event and a publish, no result while a closed item is
-held, a FIFO that never overflows or underflows, and the credits. For the
+held, a FIFO that never overflows or underflows and never reads the
+address written in the same cycle, and the credits. For the
 credits we count the results received less the credits given back, and check
 that this equals the items in the unit plus the credits on ``o_credit``, and
 that it never exceeds ``EGRESS_CREDITS``. A publish result must also find its

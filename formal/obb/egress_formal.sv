@@ -262,6 +262,8 @@ module obb_egress_formal
   // first ahead of the second, with the first one's content as it will
   // leave. Places are the output register (0), the FIFO from its head (1 to
   // 12) and the hold register (13), and within a publish item its levels.
+  // The head is the egress's own copy, and the places behind it are words
+  // of the memory.
   localparam int unsigned FIFO_DEPTH = EGRESS_CREDITS;
   localparam int unsigned HOLD_PLACE = FIFO_DEPTH + 1;
   localparam int unsigned PLACES = FIFO_DEPTH + 2;
@@ -301,10 +303,13 @@ module obb_egress_formal
     place_from[0] = '0;
     for (int place = 1; place <= FIFO_DEPTH; place++) begin
       place_valid[place] = 32'(dut.fill_r) >= place;
-      place_item[place] = item_t'(dut.fifo_r[0]);
-      for (int index = 0; index < FIFO_DEPTH; index++) begin
-        if (fifo_index(dut.rd_ptr_r, place - 1) == index) begin
-          place_item[place] = item_t'(dut.fifo_r[index]);
+      place_item[place] = item_t'(dut.head);
+      if (place > 1) begin
+        place_item[place] = item_t'(dut.u_fifo.mem_r[0]);
+        for (int index = 0; index < FIFO_DEPTH; index++) begin
+          if (fifo_index(dut.rd_ptr_r, place - 1) == index) begin
+            place_item[place] = item_t'(dut.u_fifo.mem_r[index]);
+          end
         end
       end
       place_from[place] = (place == 1) ? dut.pub_level_r : '0;
@@ -452,9 +457,26 @@ module obb_egress_formal
           || (pub_open_r && !pub_done && pair_seq_r == dut.pub_seq_r && !waiting[SIDE_ASK]))
       && (waiting == '0 || pub_open_r);
 
+  // The publish flags and sides that the invariants keep for the items
+  // behind the head agree with the memory
+  logic ok_tags;
+
+  always_comb begin
+    ok_tags = 1'b1;
+    for (int place = 2; place <= FIFO_DEPTH; place++) begin
+      for (int index = 0; index < FIFO_DEPTH; index++) begin
+        if (place_valid[place] && fifo_index(dut.rd_ptr_r, place - 1) == index) begin
+          ok_tags &= dut.u_egress_invariants.tag_r[index].publish == place_item[place].publish
+              && dut.u_egress_invariants.tag_r[index].side == place_item[place].event_data.side;
+        end
+      end
+    end
+  end
+
   logic ok_invariants;
 
-  assign ok_invariants = ok_marks && ok_harness && dut.u_egress_invariants.ok_pointers
+  assign ok_invariants = ok_marks && ok_harness && ok_tags
+      && dut.u_egress_invariants.ok_pointers
       && dut.u_egress_invariants.ok_out_final && dut.u_egress_invariants.ok_hold_open
       && dut.u_egress_invariants.ok_pub_level && dut.u_egress_invariants.ok_pub_done
       && dut.u_egress_invariants.ok_pub_waiting;

@@ -26,7 +26,7 @@ bmc: abc bmc3
 sched: read_slang --ignore-assertions -DSYNTHESIS -DOBB_FORMAL --top obb_sched_formal tio_obb_pkg.sv tio_obb_ingress.sv obb_sched_props.sv sched_formal.sv
 sched: read_slang -DSYNTHESIS -DOBB_FORMAL --top obb_sched_check tio_obb_pkg.sv sched_check.sv
 sched: prep -top obb_sched_check
-egress: read_slang --ignore-assertions -DSYNTHESIS -DOBB_FORMAL --top obb_egress_formal tio_obb_pkg.sv tio_obb_egress.sv obb_egress_props.sv egress_formal.sv
+egress: read_slang --ignore-assertions -DSYNTHESIS -DOBB_FORMAL --top obb_egress_formal tio_obb_pkg.sv egress_ram.sv tio_obb_egress.sv obb_egress_props.sv egress_formal.sv
 egress: read_slang -DSYNTHESIS -DOBB_FORMAL --top obb_egress_check tio_obb_pkg.sv egress_check.sv
 egress: prep -top obb_egress_check
 orders: read_slang --ignore-assertions -DSYNTHESIS -DOBB_FORMAL --top obb_orders_formal tio_obb_pkg.sv tio_ram_free.sv tio_obb_bank.sv tio_obb_clear_list.sv tio_obb_orders.sv orders_props.sv orders_formal.sv
@@ -59,6 +59,7 @@ dv/obb/unit/levels/levels_props.sv
 formal/obb/tio_ram_free.sv
 formal/obb/sched_formal.sv
 formal/obb/sched_check.sv
+formal/obb/egress_ram.sv
 formal/obb/egress_formal.sv
 formal/obb/egress_check.sv
 formal/obb/orders_formal.sv

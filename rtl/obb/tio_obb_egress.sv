@@ -1,10 +1,11 @@
 // Egress of the order-book builder.
 // Results arrive in message order, and the newest event of a packet waits in
 // the hold register until the packet's next event or its end decides its TLAST
-// and SEQ. Released items queue in a FIFO whose head feeds the output register,
-// where a publish item is sent as sixteen resync events, one a cycle. A closing
-// event that finds the hold and the FIFO empty goes straight to the output
-// register.
+// and SEQ. Released items queue in a FIFO in a register-file macro, whose
+// oldest item is read ahead to the FIFO head, and the head feeds the output
+// register, where a publish item is sent as sixteen resync events, one a
+// cycle. A closing event that finds the hold and the FIFO empty goes straight
+// to the output register.
 module tio_obb_egress
   import tio_obb_pkg::*;
 (
@@ -118,11 +119,13 @@ module tio_obb_egress
     end
   end
 
+  // A turn without a new item only rewrites the opcode. A close in the same
+  // cycle releases the item, so its last and SEQ are never kept.
   always_ff @(posedge i_clk) begin
     if (take_new) begin
       hold_r <= new_entry;
     end else if (turn_held) begin
-      hold_r <= held;
+      hold_r.event_data.opcode <= EV_RESYNC;
     end
   end
 
@@ -142,41 +145,60 @@ module tio_obb_egress
   end
 
   // Item FIFO
-  item_t  fifo_r      [FIFO_DEPTH];
+  //
+  // Every item is written to the memory, and the FIFO head is a copy of the
+  // oldest one. An item written into an empty FIFO, or behind a head that
+  // leaves in the same cycle, is also loaded into head_r. Otherwise a pop
+  // reads the item behind the head, which the memory then holds on its read
+  // data until the next read. That item was written at least a cycle
+  // earlier, and a write in the pop cycle goes further back, so the read
+  // never meets the write.
+  localparam int unsigned ITEM_W = $bits(item_t);
+
   ptr_t   rd_ptr_r;
   ptr_t   wr_ptr_r;
   fill_t  fill_r;
   level_t pub_level_r;
+  item_t  head_r;
+  logic   head_read_r;
 
   logic   fifo_empty;
+  item_t  fifo_rdata;
   item_t  head;
   logic   peek;
   logic   bypass;
   logic   fifo_write;
+  logic   fifo_read;
+  logic   head_write;
   logic   pop;
   logic   serialize;
 
+  function automatic ptr_t next_ptr(ptr_t ptr);
+    return (ptr == ptr_t'(FIFO_DEPTH - 1)) ? '0 : ptr + ptr_t'(1);
+  endfunction
+
+  tio_ram_1r1w #(
+    .DEPTH    (FIFO_DEPTH),
+    .WIDTH    (ITEM_W),
+    .USE_MACRO(1'b1)
+  ) u_fifo (
+    .i_clk  (i_clk),
+    .i_ren  (fifo_read),
+    .i_raddr(next_ptr(rd_ptr_r)),
+    .o_rdata(fifo_rdata),
+    .i_wen  (fifo_write),
+    .i_waddr(wr_ptr_r),
+    .i_wdata(push_entry)
+  );
+
   assign fifo_empty = (fill_r == '0);
-  // The FIFO is not a power of two deep, so the head is a select over the
-  // entries rather than an index that could pass the end.
-  always_comb begin
-    head = fifo_r[0];
-    for (int i = 1; i < FIFO_DEPTH; i++) begin
-      if (rd_ptr_r == ptr_t'(i)) begin
-        head = fifo_r[i];
-      end
-    end
-  end
+  assign head = head_read_r ? fifo_rdata : head_r;
   assign bypass = fifo_empty && push && !push_entry.publish;
 
   // A held publish item sends its first fifteen events from the hold register
   // while the FIFO is empty. Only its level 15 waits for the packet rule, so
   // that a second PUBLISH in the same packet can start.
-  assign peek   = fifo_empty && hold_valid_r && hold_r.publish && (pub_level_r != LAST_LEVEL);
-
-  function automatic ptr_t next_ptr(ptr_t ptr);
-    return (ptr == ptr_t'(FIFO_DEPTH - 1)) ? '0 : ptr + ptr_t'(1);
-  endfunction
+  assign peek = fifo_empty && hold_valid_r && hold_r.publish && (pub_level_r != LAST_LEVEL);
 
   // Next beat
   item_t  source;
@@ -232,6 +254,8 @@ module tio_obb_egress
   assign serialize = load && source.publish;
   assign pop = load && !fifo_empty && beat_final;
   assign fifo_write = push && !(bypass && out_ready);
+  assign fifo_read = pop && (fill_r > fill_t'(1));
+  assign head_write = fifo_write && (fill_r == fill_t'(pop));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -239,6 +263,7 @@ module tio_obb_egress
       wr_ptr_r <= '0;
       fill_r <= '0;
       pub_level_r <= '0;
+      head_read_r <= 1'b0;
     end else begin
       fill_r <= fill_r + fill_t'(fifo_write) - fill_t'(pop);
       if (pop) begin
@@ -250,12 +275,17 @@ module tio_obb_egress
       if (serialize) begin
         pub_level_r <= pub_level_r + level_t'(1);
       end
+      if (fifo_read) begin
+        head_read_r <= 1'b1;
+      end else if (head_write) begin
+        head_read_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (fifo_write) begin
-      fifo_r[wr_ptr_r] <= push_entry;
+    if (head_write) begin
+      head_r <= push_entry;
     end
   end
 
@@ -369,6 +399,14 @@ module tio_obb_egress
 
   a_fifo_no_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pop |-> !fifo_empty);
+
+  // The read never meets the write
+  logic read_at_write;
+
+  assign read_at_write = fifo_read && fifo_write && next_ptr(rd_ptr_r) == wr_ptr_r;
+
+  a_fifo_read_apart :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !read_at_write);
 
   a_fifo_fill_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) fill_r <= fill_t'(FIFO_DEPTH));

@@ -174,19 +174,21 @@ module tio_obb_egress_invariants
   localparam int unsigned FILL_W     = $clog2(FIFO_DEPTH + 1),
   localparam int unsigned ITEM_W     = 2 + $bits(event_t) + SEQ_W
 ) (
-  input logic                  i_clk,
-  input logic                  i_rst_n,
-  input logic                  i_hold_valid,
-  input logic                  i_hold_open,
-  input logic [    ITEM_W-1:0] i_hold,
-  input logic [    ITEM_W-1:0] i_fifo      [FIFO_DEPTH],
-  input logic [     PTR_W-1:0] i_rd_ptr,
-  input logic [     PTR_W-1:0] i_wr_ptr,
-  input logic [    FILL_W-1:0] i_fill,
-  input level_t                i_pub_level,
-  input logic                  i_pub_done,
-  input logic                  i_out_valid,
-  input logic                  i_out_final
+  input logic                i_clk,
+  input logic                i_rst_n,
+  input logic                i_hold_valid,
+  input logic                i_hold_open,
+  input logic   [ITEM_W-1:0] i_hold,
+  input logic   [ITEM_W-1:0] i_head,
+  input logic                i_fifo_write,
+  input logic   [ITEM_W-1:0] i_fifo_wdata,
+  input logic   [ PTR_W-1:0] i_rd_ptr,
+  input logic   [ PTR_W-1:0] i_wr_ptr,
+  input logic   [FILL_W-1:0] i_fill,
+  input level_t              i_pub_level,
+  input logic                i_pub_done,
+  input logic                i_out_valid,
+  input logic                i_out_final
 );
 
   localparam level_t LAST_LEVEL = level_t'(NUM_EVENT_LEVELS - 1);
@@ -197,6 +199,11 @@ module tio_obb_egress_invariants
     event_t event_data;
     seq_t   seq;
   } item_t;
+
+  typedef struct packed {
+    logic  publish;
+    side_e side;
+  } tag_t;
 
   // Entry of the FIFO at a distance from its head. The sum stays below
   // twice the depth while the pointers are in range.
@@ -210,39 +217,57 @@ module tio_obb_egress_invariants
     return PTR_W'(index);
   endfunction
 
+  // The items behind the head are in a macro, so we keep the publish flag
+  // and side of every item as it is written
+  item_t wdata;
+  tag_t  tag_r [FIFO_DEPTH];
+
+  assign wdata = item_t'(i_fifo_wdata);
+
+  always_ff @(posedge i_clk) begin
+    if (i_fifo_write) begin
+      tag_r[i_wr_ptr] <= '{publish: wdata.publish, side: wdata.event_data.side};
+    end
+  end
+
   // Items in order from the FIFO head to the hold register. A publish item
   // still needs the publish buffers unless it is the one being sent and has
   // reached level 15.
   localparam int unsigned PLACES = FIFO_DEPTH + 1;
 
-  item_t       hold;
-  logic        fifo_empty;
-  logic        source_publish;
-  logic        item_valid  [PLACES];
-  item_t       item        [PLACES];
-  logic        item_source [PLACES];
-  logic        item_waiting[PLACES];
-  logic        bid_waiting;
-  logic        ask_waiting;
-  logic        waiting_twice;
-  logic        ask_first;
+  item_t hold;
+  item_t head;
+  logic  fifo_empty;
+  logic  source_publish;
+  logic  item_valid     [PLACES];
+  tag_t  item           [PLACES];
+  logic  item_source    [PLACES];
+  logic  item_waiting   [PLACES];
+  logic  bid_waiting;
+  logic  ask_waiting;
+  logic  waiting_twice;
+  logic  ask_first;
 
   assign hold = item_t'(i_hold);
+  assign head = item_t'(i_head);
   assign fifo_empty = i_fill == '0;
 
   always_comb begin
-    for (int place = 0; place < FIFO_DEPTH; place++) begin
+    item_valid[0] = !fifo_empty;
+    item[0] = '{publish: head.publish, side: head.event_data.side};
+    item_source[0] = 1'b1;
+    for (int place = 1; place < FIFO_DEPTH; place++) begin
       item_valid[place] = 32'(i_fill) > place;
-      item[place] = item_t'(i_fifo[0]);
+      item[place] = tag_r[0];
       for (int index = 0; index < FIFO_DEPTH; index++) begin
         if (fifo_index(i_rd_ptr, FILL_W'(place)) == PTR_W'(index)) begin
-          item[place] = item_t'(i_fifo[index]);
+          item[place] = tag_r[index];
         end
       end
-      item_source[place] = place == 0;
+      item_source[place] = 1'b0;
     end
     item_valid[FIFO_DEPTH] = i_hold_valid;
-    item[FIFO_DEPTH] = hold;
+    item[FIFO_DEPTH] = '{publish: hold.publish, side: hold.event_data.side};
     item_source[FIFO_DEPTH] = fifo_empty;
   end
 
@@ -255,11 +280,11 @@ module tio_obb_egress_invariants
     for (int place = 0; place < PLACES; place++) begin
       item_waiting[place] = item_valid[place] && item[place].publish
           && (!item_source[place] || i_pub_level != LAST_LEVEL);
-      if (item_waiting[place] && item[place].event_data.side == SIDE_BID) begin
+      if (item_waiting[place] && item[place].side == SIDE_BID) begin
         waiting_twice |= bid_waiting;
         bid_waiting = 1'b1;
       end
-      if (item_waiting[place] && item[place].event_data.side == SIDE_ASK) begin
+      if (item_waiting[place] && item[place].side == SIDE_ASK) begin
         waiting_twice |= ask_waiting;
         ask_first |= !bid_waiting;
         ask_waiting = 1'b1;
@@ -275,12 +300,13 @@ module tio_obb_egress_invariants
   logic ok_pub_waiting;
 
   assign ok_pointers = i_fill <= FILL_W'(FIFO_DEPTH) && 32'(i_rd_ptr) < FIFO_DEPTH
-      && i_wr_ptr == fifo_index(i_rd_ptr, i_fill);
+      && i_wr_ptr == fifo_index(
+      i_rd_ptr, i_fill
+  );
   assign ok_out_final = !i_out_final || i_out_valid;
   assign ok_hold_open = !i_hold_open || (i_hold_valid && !hold.last);
   assign ok_pub_level = i_pub_level == '0 || source_publish;
-  assign ok_pub_done = !i_pub_done || (i_pub_level == LAST_LEVEL && !bid_waiting
-      && !ask_waiting);
+  assign ok_pub_done = !i_pub_done || (i_pub_level == LAST_LEVEL && !bid_waiting && !ask_waiting);
   assign ok_pub_waiting = !waiting_twice && !(ask_first && bid_waiting);
 
   a_pointers :
@@ -309,7 +335,9 @@ bind tio_obb_egress tio_obb_egress_invariants u_egress_invariants (
   .i_hold_valid(hold_valid_r),
   .i_hold_open (hold_open_r),
   .i_hold      (hold_r),
-  .i_fifo      (fifo_r),
+  .i_head      (head),
+  .i_fifo_write(fifo_write),
+  .i_fifo_wdata(push_entry),
   .i_rd_ptr    (rd_ptr_r),
   .i_wr_ptr    (wr_ptr_r),
   .i_fill      (fill_r),
