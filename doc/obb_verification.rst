@@ -677,6 +677,46 @@ finding of the design review, named in the last column.
        models, snapshots and a book comparison (see Chained test with the
        trigger).
      -
+   * - ``collide_bucket``
+     - Twenty ids of one bucket pair, and ids of the neighbouring bucket,
+       the far half of the tile, the next tile and the pair's bank 0 bucket
+       alone, all in consecutive slots. The pair is filled and asked for a
+       seventeenth way, ways freed by DELETE and full REDUCE are taken in
+       the next slot, and an order is changed right after its ADD. The
+       order window (bank included) and the error counters must match a
+       table kept from the message rules, and FULL must occur 8 times.
+     -
+   * - ``collide_dead``
+     - An id added again right after the CLEAR of its instrument and after
+       the sweep has passed, with order window reads in between, then
+       changed and removed, while its cleared neighbour stays not found.
+       Four instruments fill one pair and are cleared in the slot right
+       after a write of their own ways, the freed ways are refilled at once
+       and until FULL, before and after the sweep.
+     -
+   * - ``collide_sweep``
+     - After a CLEAR_ALL, writes of both banks of buckets 0 to 23 one to
+       three slots apart while the sweep walks them. Then 24,000 messages,
+       half of them in one tile that holds dead orders and half in another,
+       with a CLEAR every 1,500 steps and order window reads throughout,
+       and nine more CLEARs of each dead instrument, so that its epoch turns
+       over. Live orders must stay found and dead ones gone, by the order
+       window and by MODIFY, REDUCE and DELETE.
+     -
+   * - ``collide_rows``
+     - On each side, a full row with deep orders and, back to back, inserts
+       at levels 31, 30, 15, 16 and 0, deletes at 15, 16, 31 and 30, a deep
+       add at k = N, MODIFYs from level 4 to 21 and from 26 to 0, and a
+       PUBLISH right behind. The six level events are checked field by
+       field, the PUBLISH against the book window, and N = 31 with D = 5.
+     -
+   * - ``collide_random_1`` to ``_3``
+     - 8,000 random messages on four bucket pairs and one bank 0 bucket (84
+       ids) of four instruments, with duplicates, FULL, NOT_FOUND probes,
+       CLEARs with PUBLISH, partial and over REDUCEs, and order window reads
+       in parallel. The window and the error counters are compared with the
+       kept table every 2,000 steps.
+     -
 
 ``NO_LEVEL`` has no directed test. A live order is either in a stored level
 or deep, and every deep order is worse than every stored level, so a remove

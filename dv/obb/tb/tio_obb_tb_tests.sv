@@ -539,6 +539,7 @@ package tio_obb_tb_test_pkg;
   `include "tio_obb_tb_tests_recovery.svh"
   `include "tio_obb_tb_tests_review.svh"
   `include "tio_obb_tb_tests_windows.svh"
+  `include "tio_obb_tb_tests_collisions.svh"
 
   function automatic test_base create_test(input string name);
     test_base tests[$];
@@ -586,6 +587,11 @@ package tio_obb_tb_test_pkg;
       test_recovery_slots        recovery_slots = new();
       test_book_sel_fields       book_sel_fields = new();
       test_window_malformed      window_malformed = new();
+      test_collide_bucket        collide_bucket = new();
+      test_collide_dead          collide_dead = new();
+      test_collide_sweep         collide_sweep = new();
+      test_collide_rows          collide_rows = new();
+      test_collide_random        collide_random = new();
 
       tests = '{smoke, opcodes, level_cases, full_row, modify_exhaustion, errors_order,
                 errors_level, malformed, unbuilt_errors, recovery_overflow, clear_list,
@@ -596,7 +602,8 @@ package tio_obb_tb_test_pkg;
                 review_clear_hold_polls, review_clear_burst, review_clear_round_edge,
                 review_window_edges, review_publish_stall, review_full_after_clear,
                 review_clear_all_windows, review_sweep_meets_add, recovery_slots, book_sel_fields,
-                window_malformed};
+                window_malformed, collide_bucket, collide_dead, collide_sweep, collide_rows,
+                collide_random};
     end
     foreach (tests[index]) begin
       if (tests[index].name == name) begin
