@@ -75,13 +75,15 @@ cycle, with a message slot when one can go and a maintenance slot
      - hash the id, read both buckets and the epoch word
      -
    * - S+1
-     - forward from the write of the slot before, compare 16 tags
+     - forward from the write of the slot before, compare 16 tags, judge
+       the ways, take the found way and the valid and key words
      -
    * - S+2
-     - pick the way, build the new bucket, form the level operation
+     - pick the way, build the new valid and key words and the changed way,
+       form the level operation
      -
    * - S+3
-     - write the bucket back, ``o_op_valid``
+     - write the changed words and way back, ``o_op_valid``
      - read the side row and the header
    * - S+4
      -
@@ -243,7 +245,7 @@ The register unit raises the ``RECOVERY_OVERFLOW`` pulse itself, as above.
 Order table
 -----------
 
-A bucket word holds eight ways of tag, instrument, side, price, remaining
+A bucket holds eight ways of tag, instrument, side, price, remaining
 quantity, epoch and valid. A way is dead when its instrument is on the clear
 list with one of the list entry's stale epochs, and live when it is valid and
 not dead. The epoch table gives every instrument its current epoch, and a
@@ -305,3 +307,9 @@ Memories
    * - Headers
      - ``INSTRUMENTS`` x both sides
      - level book
+   * - Item buffer (register file)
+     - 12 x 89
+     - egress
+   * - Event counters (register file)
+     - 17 x 32
+     - register unit

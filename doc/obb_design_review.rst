@@ -229,3 +229,93 @@ each got a directed test.
        one a slot while the list has room.
      - ``obb_review_clear_burst`` (20 cycles), ``orders_unit_small``
        (``make test``)
+
+Fourth review
+-------------
+
+The cell reduction of the order table, the egress and the register unit
+(one payload memory per way, no bucket register, a liveness compare shared
+by slots and sweep steps, the egress buffer and the event counters in
+register-file macros) was reviewed as a plan, against the requirements and
+the unit pages, before the RTL was changed. Findings R14 to R19 came with
+failing cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 37 8 30 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Check (make target)
+   * - R14
+     - A CLEAR slot carries the sweep step that closes the round of its own
+       instrument's entry. With the step judged in S+2, the judgement and
+       the CLEAR's list update fall on one edge. If round-done wins, the
+       entry leaves at S+3 and ways of the epoch that the CLEAR has just made
+       stale stay valid, live again after three more CLEARs.
+     - High
+     - A list update in the judging cycle cancels the entry's retirement, so
+       the entry restarts its round. An entry that left in the cycle before
+       still counts in the sweep's compare, so a step is judged against the
+       list of its S+1.
+     - ``case_clear_on_closing_step`` in ``orders_unit``, the order table's
+       assertions ``a_left_entry_kills_nothing`` and
+       ``a_no_leave_before_slot_judge``, ``obb_collide_sweep``
+       (``make test``), ``obb_orders_bmc`` (``make formal``)
+   * - R15
+     - The four measured items of the plan give at most 24,734 cells, so the
+       builder cannot reach 45,000 from 80,193 without cuts in the level
+       book and the ingress, for which the plan gave no figures. (The plan's bucket register
+       was also 2 x 1,056 bits at the default size, not 2 x 1,168.)
+     - Medium
+     - Not fixed. The level book kept its design in this round, and the
+       builder's cell count stays above the aim (see the known issues).
+     - ``make synth``
+   * - R16
+     - Counter reads two cycles apart hold the flush round robin for up to
+       35 cycles while ``EVENTS`` or ``MALFORMED`` count every cycle, which
+       wraps a 5-bit pre-count. Events keep counting through the memory
+       sweep of a CLEAR_ALL, which must not clear the counters.
+     - High
+     - Pre-counts of 6 bits, sized from the 35-cycle bound. The counter
+       memory has no sweep: a written bit per row makes a counter read 0
+       until its first flush, and flushing never stops.
+     - ``obb_counters_unit_1``, ``obb_counters_unit_2``,
+       ``obb_counters_unit_long``, the counter assertion
+       ``a_pre_count_room``, ``obb_registers``, ``obb_clear_all``
+       (``make test``)
+   * - R17
+     - A counter read set up in the cycle after a flush of the same counter
+       reads its row while the flush writes it, so the register file
+       returns an unknown word and the read's own write-back loses the count.
+     - High
+     - The read cancels the pending write and carries its pre-count.
+     - ``obb_counters_unit_1``, the counter assertion
+       ``a_no_read_of_write`` (``make test``)
+   * - R18
+     - With one head register fed from the register file, an item pushed
+       while the head is full and the output stalled leaves a cycle late,
+       and a pushed item read in its write cycle is unknown. The wrapper
+       also keeps arrays of 4,096 bits or less in flops unless asked.
+     - Medium
+     - Every item is written to the memory and also taken into the head
+       register when the FIFO is empty or the head leaves in that cycle.
+       Otherwise a pop reads the item behind the head, never the address
+       written in the same cycle. Both register files are asked for as
+       macros.
+     - ``obb_backpressure_random``, ``obb_backpressure_long``,
+       ``obb_publish_packets`` (``make test``), the egress assertion
+       ``a_fifo_read_apart``, ``obb_egress_prove`` (``make formal``)
+   * - R19
+     - The liveness decisions moved into S+1 lengthen the order table's
+       slowest path. At reduced sizes a payload memory per way takes more
+       macros than one bucket word.
+     - Low
+     - The place mask still comes from registers. The synthesis estimate
+       keeps a small positive slack, and the layout of the order table at
+       reduced sizes meets timing. The reduced layout has 72 macros in the
+       order table against 66 before. The default size keeps its macro
+       count and area.
+     - ``make synth``, ``make pnr``
